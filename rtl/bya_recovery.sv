@@ -1,0 +1,43 @@
+// ============================================================================
+// bya_recovery.sv : recovery manager, fault record and APB registers
+// ============================================================================
+
+module bya_recovery
+  import bya_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  apb_psel_i,
+    input  logic                  apb_penable_i,
+    input  logic                  apb_pwrite_i,
+    input  logic [APB_ADDR_W-1:0] apb_paddr_i,
+    input  logic [DATA_W-1:0]     apb_pwdata_i,
+    input  logic [STRB_W-1:0]     apb_pstrb_i,
+    input  logic [2:0]            apb_pprot_i,
+    output logic [DATA_W-1:0]     apb_prdata_o,
+    output logic                  apb_pready_o,
+    output logic                  apb_pslverr_o,
+    input  logic                  pri_rcv_halt_q_i,
+    input  bya_fault_t            sig_rcv_fault_q_i,
+    input  bya_fault_t            sync_rcv_fault_q_i,
+    input  bya_fault_t            mem_rcv_fault_q_i,
+    input  bya_fault_t            log_rcv_fault_q_i,
+    input  bya_epoch_event_t      sig_rcv_confirm_q_i,
+    input  bya_epoch_info_t       sync_rcv_oldest_q_i,
+    input  logic                  sync_rcv_apply_load_d_i,
+    input  logic                  sync_rcv_idle_q_i,
+    input  logic                  sync_rcv_stall_q_i,
+    input  logic                  mem_rcv_werr_q_i,
+    input  logic [ADDR_W-1:0]     mem_rcv_werr_addr_q_i,
+    input  logic                  log_rcv_replay_q_i,
+    input  logic                  ckpt_rcv_restore_done_q_i,
+    input  logic                  ckpt_rcv_ecc_corrected_q_i,
+    input  logic                  ckpt_rcv_ecc_fatal_q_i,
+    input  logic                  ckpt_rcv_inject_done_q_i,
+    output bya_cfg_t              rcv_all_cfg_q_o,
+    output bya_rollback_t         rcv_all_ctl_q_o,
+    output logic                  rcv_sync_apply_req_q_o,
+    output bya_ecc_inject_t       rcv_ckpt_inject_q_o,
+    output logic                  rcv_safe_state_q_o
+);
+endmodule

@@ -1,0 +1,432 @@
+=====================================
+Biya-DCLS Interface Specification
+=====================================
+
+1 Overview
+==========
+
+Biya-DCLS connects two identical RV32IMF-class cores to the system and makes
+them run as a staggered lockstep pair. The primary core runs ahead and is the
+only core whose requests reach the system. The checker core receives exactly
+the inputs that the primary received, D cycles later, so a fault-free checker
+repeats the primary cycle for cycle. Execution is divided into epochs. At the
+end of every epoch a 64-bit signature of each core's commit stream is
+compared. A match confirms the epoch: its stores are released to AXI in commit
+order and its register updates are merged into a SECDED-protected golden
+image. A mismatch rolls both cores back to the golden image, discards every
+unconfirmed store and re-executes, while device reads and interrupts are
+replayed from a log. Repeated or unrecoverable faults raise the safe-state
+(feathering) request.
+
+The block has one clock (``clk_i``) and one active-low asynchronous reset
+(``rst_ni``). The reset must be deasserted synchronously to the clock by the
+integrator. APB4, AXI4 and the interrupt lines are synchronous to ``clk_i``.
+The reference implementation closes at 575 MHz on ASAP7.
+
+2 Port list
+===========
+
+All struct types are defined in the package ``bya_pkg``. The cores are
+outside the block and connect through two identical lockstep ports.
+
+.. table:: Ports of ``bya_dcls``
+
+   ======================= ====== ===================== ==============================================
+   Port                    Dir    Type / width          Description
+   ======================= ====== ===================== ==============================================
+   ``clk_i``               in     1                     Clock
+   ``rst_ni``              in     1                     Asynchronous reset, active low
+   ``pri_commit_i``        in     bya_commit_beat_t     Primary commit beat
+   ``pri_fetch_req_i``     in     bya_fetch_req_t       Primary fetch request
+   ``pri_data_req_i``      in     bya_data_req_t        Primary data request
+   ``pri_core_in_o``       out    bya_core_in_t         Primary input bundle, from flops
+   ``pri_restore_o``       out    bya_restore_t         Primary restore port
+   ``chk_commit_i``        in     bya_commit_beat_t     Checker commit beat
+   ``chk_fetch_req_i``     in     bya_fetch_req_t       Checker fetch request (not used)
+   ``chk_data_req_i``      in     bya_data_req_t        Checker data request (device loads only)
+   ``chk_core_in_o``       out    bya_core_in_t         Checker input bundle, from flops
+   ``chk_restore_o``       out    bya_restore_t         Checker restore port
+   ``irq_i``               in     3                     Interrupt lines, level, active high
+   ``axi_*``               --     AXI4, 32 bits         Manager port (section 5)
+   ``apb_*``               --     APB4, 12-bit address  Target port (section 6)
+   ``safe_state_o``        out    1                     Feathering request, from a flop
+   ======================= ====== ===================== ==============================================
+
+3 Lockstep port
+===============
+
+3.1 Signals
+-----------
+
+The input bundle ``bya_core_in_t`` holds every input of a core. The checker's
+bundle is the primary's bundle delayed by D cycles as a whole.
+
+.. table:: Fields of ``bya_core_in_t``
+
+   ===================== ===== ==========================================================
+   Field                 Width Meaning
+   ===================== ===== ==========================================================
+   ``halt``              1     Commit nothing and present no request in this cycle
+   ``irq``               3     Interrupt lines: [0] software, [1] timer, [2] external
+   ``fetch_ready``       1     A fetch request presented in this cycle is accepted
+   ``fetch_rsp_valid``   1     Fetch response in this cycle
+   ``fetch_rsp_err``     1     Fetch access fault
+   ``fetch_rsp_data``    32    Instruction word
+   ``data_ready``        1     A data request presented in this cycle is accepted
+   ``data_rsp_valid``    1     Data response in this cycle
+   ``data_rsp_err``      1     Load access fault
+   ``data_rsp_data``     32    Load data as the 32-bit bus word (byte lanes as on AXI)
+   ===================== ===== ==========================================================
+
+A commit beat ``bya_commit_beat_t`` describes one image-word update of one
+instruction. The memory fields and the flags are valid on the instruction's
+last beat only.
+
+.. table:: Fields of ``bya_commit_beat_t``
+
+   ================= ===== ==============================================================
+   Field             Width Meaning
+   ================= ===== ==============================================================
+   ``valid``         1     Beat present
+   ``last``          1     Final beat of the instruction; instruction counts count these
+   ``trap``          1     The instruction is a trap entry
+   ``interrupt``     1     The trap entry was taken for an interrupt
+   ``wfi``           1     The instruction is a WFI
+   ``pc``            32    PC of the instruction (for a trap entry, the PC it was taken at)
+   ``next_pc``       32    PC of the next instruction
+   ``rd_valid``      1     An image word is written
+   ``rd_index``      7     Image index 1 to 83 (table 3.4)
+   ``rd_value``      32    Value written
+   ``mem_valid``     1     Memory instruction
+   ``mem_write``     1     Store
+   ``mem_size``      2     Access size, log2 bytes
+   ``mem_addr``      32    Byte address
+   ``mem_wdata``     32    Store data as the bus word
+   ``mem_wstrb``     4     Store byte strobes
+   ================= ===== ==============================================================
+
+A fetch request ``bya_fetch_req_t`` holds ``valid`` and ``addr``. A data
+request ``bya_data_req_t`` holds ``valid``, ``write``, ``size`` and ``addr``.
+The restore port ``bya_restore_t`` holds ``active``, ``write``, ``index`` and
+``value``.
+
+3.2 Rules
+---------
+
+A core connected to the lockstep port must obey the following rules. The
+block relies on them and the testbench core models implement them.
+
+1. A core is a deterministic function of its reset or restored state and the
+   sequence of its input bundles.
+2. In a cycle where ``halt`` is high, the core presents no commit beat and no
+   request. This holds between two beats of one instruction too: the core
+   pauses and presents the remaining beats once ``halt`` falls.
+3. A fetch request keeps ``valid`` and ``addr`` stable until it is accepted.
+   It is accepted in a cycle where ``valid`` and ``fetch_ready`` are both high.
+   Fetch responses return in request order, at most one per cycle and at
+   least one cycle after acceptance. Several fetches may be outstanding.
+4. At most one data request is outstanding. A data request belongs to the
+   next instruction to commit: it is presented only once every older
+   instruction has committed in an earlier cycle. It is accepted in a cycle
+   where ``valid`` and ``data_ready`` are both high, and its response arrives
+   at least one cycle later. A load's response carries the bus word, or an
+   access fault in ``data_rsp_err``, after which the core takes a load
+   access-fault trap. A store's response carries no data and means that the
+   store holds a slot in the store FIFO. The core commits the store after
+   that response.
+5. Commit beats are driven from core flops, at most one per cycle. An
+   instruction that writes several image words (a trap entry, a CSR
+   instruction, an FP operation that sets ``fflags``) uses one beat per word
+   in consecutive cycles, and only halt can separate them. A load's value is
+   its ``rd_value``. The PC is not written with ``rd_index``; it follows from
+   ``next_pc`` of the last beat.
+6. Interrupts are taken only at instruction boundaries. A core that sees a
+   pending, enabled interrupt at a boundary takes it there. A trap entry is an
+   instruction with beats for ``mepc``, ``mcause``, ``mtval`` and
+   ``mstatus``, and its last beat has ``trap`` set.
+7. While ``restore.active`` is high the core drops its in-flight requests and
+   pipeline, ignores responses and writes ``restore.value`` into image word
+   ``restore.index`` in every cycle with ``restore.write``. When ``active``
+   falls the core resumes at the restored PC in the next cycle, unless
+   ``halt`` is high.
+8. A WFI commit has ``wfi`` set. The core is idle after WFI from that commit
+   until its next commit.
+
+3.3 Timing of halt
+------------------
+
+The halt for cycle t+1 is computed from the primary's unregistered commit
+beat of cycle t and written into the primary's input register. Halt therefore
+stops the primary after any beat with a latency of exactly one cycle, and no
+commit can pass a limit that the beat of cycle t reached. The checker sees the
+same halt D cycles later. During a rollback the checker's halt is also forced
+high directly at its input register.
+
+3.4 Image words
+---------------
+
+The golden image holds 84 architectural words. Counter CSRs (``mcycle``,
+``minstret`` and their upper halves) are not part of the image, because a
+staggered checker cannot share their values with the primary.
+
+.. table:: Image word indices
+
+   ========== ======================================================
+   Index      Word
+   ========== ======================================================
+   0          PC
+   1 to 31    ``x1`` to ``x31``
+   32 to 63   ``f0`` to ``f31``
+   64         ``fcsr`` (``fflags`` and ``frm`` are views of it)
+   65 to 83   ``mstatus``, ``mstatush``, ``misa``, ``mie``, ``mtvec``,
+              ``mcounteren``, ``mcountinhibit``, ``mscratch``,
+              ``mepc``, ``mcause``, ``mtval``, ``mip``, ``menvcfg``,
+              ``menvcfgh``, ``mseccfg``, ``mseccfgh``, ``mtinst``,
+              ``mtval2``, ``mconfigptr``
+   ========== ======================================================
+
+At reset the image holds 0 in every word except the PC (0x8000_0000) and
+``misa`` (0x4000_1120). The cores must leave reset in the same state.
+
+4 Epochs
+========
+
+4.1 Epoch rules
+---------------
+
+An epoch opens with the first instruction the primary commits after the
+previous close. Epochs carry a 2-bit wrapping identifier. At most three
+epochs are unconfirmed at a time, counting the open one. When three are
+unconfirmed and the newest is closed, the primary is halted until the oldest
+is confirmed.
+
+The open epoch is closed after the primary's last beat that meets any trigger
+of table 4.1, or in a cycle without a beat for the triggers marked "at the
+last instruction". An epoch with no instruction is never closed, and no epoch
+is closed between two beats of one instruction.
+
+.. table:: Close triggers
+
+   =============================== ===============================================================
+   Trigger                         Condition
+   =============================== ===============================================================
+   Count                           The epoch holds INTERVAL instructions
+   Age (at the last instruction)   INTERVAL cycles have passed since the epoch's first commit
+   Store count                     The epoch holds 8 stores
+   Actuator write                  The instruction is a store to the actuator region
+   Interrupt entry                 The instruction is a trap entry taken for an interrupt
+   High water                      The store FIFO holds 48 entries or the replay log 192
+   Forced (at the last instruction) A store waits for a FIFO slot, a device-class load waits on an
+                                   unconfirmed store or on log space, a parameter apply is
+                                   pending, or a rollback or escalation starts
+   =============================== ===============================================================
+
+The checker closes its own epoch after the same instruction. At each checker
+close the two signatures are compared. Equal signatures confirm the epoch.
+Different signatures, a checker close later than D + 8 cycles after the
+primary's close, a checker instruction count that passes the primary's, or a
+primary that commits nothing for WATCHDOG cycles while the block owes it
+nothing, are fault events. The block owes the primary something while one of
+its requests is accepted and unanswered or waiting, while its halt is high,
+or while it is idle after WFI.
+
+4.2 Signature
+-------------
+
+Each core's signature is a CRC-64 (polynomial 0x42F0E1EBA9EA3693, initial
+value all ones, no reflection, no final inversion) over every valid commit
+beat of the epoch. One beat is folded per cycle as the whole packed
+``bya_commit_beat_t`` (181 bits), most significant bit first.
+
+4.3 Events that meet
+--------------------
+
+Confirm events follow epoch order. From the cycle of a mismatch or other
+fault event until the rollback's restore has ended, no epoch is confirmed, so
+a later epoch whose signatures already matched is discarded with the failed
+one. A close trigger and a halt in the same cycle are independent: the close
+applies to the beat of that cycle, and the halt to the next cycle. New commits
+in the cycle of a confirm belong to the open epoch and are never released by
+that confirm.
+
+5 AXI4 manager
+==============
+
+5.1 Transfers
+-------------
+
+Every transfer is a single beat (``axlen`` 0, ``axburst`` INCR) on a 32-bit
+bus with one ID per direction, so responses return in order. Several reads
+and several writes may be outstanding. Fetches are word reads with
+``arprot`` 3'b100. Loads use ``arprot`` 3'b000 and stores ``awprot`` 3'b000.
+A response other than OKAY on R is returned to the core as an access fault.
+A response other than OKAY on B is recorded in STATUS and WERR_ADDR and does
+not roll back, because the store was confirmed.
+
+5.2 Normal loads and forwarding
+-------------------------------
+
+A load outside the device and actuator regions is issued as a word read at
+once. The store FIFO is searched in parallel. Every byte held by a store that
+was committed in an earlier cycle than the load's request and that has not
+yet received its B response is taken from the youngest such store. The other
+bytes come from the R data. The core therefore receives exactly what
+in-order memory would return. A store and a later load of the same word may
+leave in either order on AXI, because the load's bytes are forwarded.
+
+5.3 Device-class loads
+----------------------
+
+An address is device-class when it lies in the device region or in the
+actuator region (``(addr & MASK) == BASE``). A device-class load is never
+forwarded. It is issued on AR with its own address and size only when all of
+the following hold:
+
+* every older store to a device-class address has received its B response,
+  so a device sees its reads and writes in program order;
+* the replay log has a free entry;
+* the checker has presented a data request for the same instruction index
+  with the same address and size.
+
+A difference in the third condition, or no checker request within D + 16
+cycles, is a fault event (cause DEVREQ) and no read is issued. This keeps a
+transient fault ahead of a device read from reaching the device, so it is
+corrected by an ordinary rollback. The check costs about D cycles per device
+read. Each device-class read is logged, with its data, before the core gets
+its response.
+
+5.4 Stores
+----------
+
+Stores are held in a 64-entry FIFO until their epoch is confirmed. Confirmed
+stores leave on AW and W in commit order, at one per cycle, with several
+writes outstanding. No store of an unconfirmed epoch ever reaches AXI. A
+store of a discarded epoch never reaches AXI.
+
+6 APB4 target
+=============
+
+The target has zero wait states: ``apb_pready_o`` is high whenever the block
+is out of reset. Reads return the register value in the access phase. A
+write takes effect only when ``apb_pstrb_i`` is all ones. The access
+completes with ``apb_pslverr_o`` high and changes nothing when the address
+is unmapped, the register is read-only, the value is out of range, or the
+write strobes are not all ones.
+
+7 Registers
+===========
+
+7.1 Register map
+----------------
+
+Registers are 32 bits wide at word addresses. The C header of the block
+gives the same map.
+
+.. table:: Register map
+
+   ======= ================== ==== ============== =========================================================
+   Offset  Name               Type Reset          Fields
+   ======= ================== ==== ============== =========================================================
+   0x000   ID                 RO   0x4259_4443    Block identifier
+   0x004   VERSION            RO   0x0001_0000    Version
+   0x008   CTRL               WO   0              [0] APPLY, [1] CLR_FAULT, [2] CLR_COUNTERS, [3] CLR_WERR
+   0x00C   STATUS             RO   --             [0] safe state, [1] recovery, [2] replay, [3] apply
+                                                  pending, [4] fault valid, [5] write error, [6] idle,
+                                                  [9:8] unconfirmed epochs
+   0x010   DELAY              RW   8              [5:0] D, 1 to 32
+   0x014   INTERVAL           RW   256            [16:0] 16 to 65,536
+   0x018   DEV_BASE           RW   0x4000_0000    Device region base
+   0x01C   DEV_MASK           RW   0xF000_0000    Device region mask
+   0x020   ACT_BASE           RW   0x5000_0000    Actuator region base
+   0x024   ACT_MASK           RW   0xFFFF_0000    Actuator region mask
+   0x028   RETRY_BUDGET       RW   3              [3:0] rollbacks per window, 0 to 15
+   0x02C   RETRY_WINDOW       RW   1,000,000      Window in cycles, 1 or more
+   0x030   WATCHDOG           RW   4096           [19:0] cycles, 64 or more
+   0x034   ECC_INJECT         RW   0              [6:0] word, [13:8] bit a, [21:16] bit b, [24] double,
+                                                  [31] armed
+   0x050   ACT_DELAY ...      RO   as above       Active copies of 0x010 to 0x030 at offset + 0x40
+   0x080   FAULT_CAUSE        RO   0              [3:0] cause, [9:8] epoch, [31] valid
+   0x084   FAULT_INSTR_IDX    RO   0              Index of the first instruction of the failed epoch
+   0x088   FAULT_PC           RO   0              PC of that instruction
+   0x08C   FAULT_PRI_SIG_LO   RO   0              Primary signature, low word (mismatch only)
+   0x090   FAULT_PRI_SIG_HI   RO   0              Primary signature, high word
+   0x094   FAULT_CHK_SIG_LO   RO   0              Checker signature, low word
+   0x098   FAULT_CHK_SIG_HI   RO   0              Checker signature, high word
+   0x09C   FAULT_CYCLE_LO     RO   0              CYCLES at the fault event, low word
+   0x0A0   FAULT_CYCLE_HI     RO   0              High word
+   0x0A4   WERR_ADDR          RO   0              Address of the first failed write
+   0x0C0   CYCLES_LO          RO   0              Cycles since reset, low word
+   0x0C4   CYCLES_HI          RO   0              High word
+   0x0C8   STALL_CYCLES       RO   0              Cycles in which the block stalled the primary
+   0x0CC   CONFIRMED_EPOCHS   RO   0              Confirmed epochs
+   0x0D0   ROLLBACKS          RO   0              Rollbacks started
+   0x0D4   ECC_CORRECTED      RO   0              Image words corrected during restores
+   ======= ================== ==== ============== =========================================================
+
+A region mask must be a contiguous run of ones from bit 31 and the base must
+have no bit set outside the mask. Other values are refused.
+
+7.2 Fault causes
+----------------
+
+.. table:: FAULT_CAUSE codes
+
+   ==== ================= ============================================================
+   Code Name              Event
+   ==== ================= ============================================================
+   1    MISMATCH          Signatures differ at the checker's close
+   2    TIMEOUT           The checker closed later than D + 8 cycles after the primary
+   3    WATCHDOG          The primary made no progress while owed nothing
+   4    CHECKER_AHEAD     The checker's instruction count passed the primary's
+   5    DEVREQ            The checker's device request differs or is missing
+   6    REPLAY            Replay divergence (unrecoverable)
+   7    ECC               Uncorrectable image word during a restore (unrecoverable)
+   8    BUDGET            Retry budget exceeded
+   ==== ================= ============================================================
+
+The fault record latches at the first fault event after reset or after
+CTRL.CLR_FAULT.
+
+7.3 Parameter apply
+-------------------
+
+Parameter writes go to shadow registers. Writing CTRL.APPLY closes the open
+epoch, halts the primary, waits until recovery has ended, every replayed entry
+has been consumed, every epoch is confirmed, nothing is owed to the primary
+and the checker has seen every input the primary saw. It then loads the
+shadows into the active copies, refills the stagger line for the new D and
+releases the primary. A fault during an apply aborts it, and it restarts once
+recovery has ended. STATUS.apply pending is high until the load.
+
+8 Rollback and escalation
+=========================
+
+On a fault event the block halts both cores, discards every unconfirmed
+store, signature and register delta, streams the 84 golden words into both
+restore ports in parallel (one word per cycle, SECDED-corrected on the way),
+refills the stagger line with halt entries and releases the primary. The
+checker restarts exactly D cycles later. The restore completes within 128
+cycles of the fault event. Device reads and interrupt entries logged since
+the last confirmed point are replayed exactly, so no device is read twice.
+Live interrupts are masked until the replay has been consumed.
+
+At most RETRY_BUDGET rollbacks are allowed per RETRY_WINDOW cycles.
+``safe_state_o`` is raised within 8 cycles of a fault event that would exceed
+the budget, an uncorrectable image word, a replay divergence, or any fault
+during recovery. Recovery lasts from the fault event until the first epoch
+after the restore is confirmed. In safe state both cores stay halted, no new
+AXI transfer starts, transfers already started complete, and the request
+holds until reset.
+
+9 Reset
+=======
+
+While ``rst_ni`` is low every ready and valid output is low: ``axi_*valid_o``,
+``axi_bready_o``, ``axi_rready_o``, ``apb_pready_o``, and the ready and
+response fields of both input bundles. No port accepts a transfer while the
+block is in reset. The checker's bundle holds halt high for D cycles after
+reset ends. The registers take their reset values, the image takes its reset
+value, and every FIFO and the replay log are empty. The block has one reset
+domain, so no part of it can be reset alone. A transfer that is open on AXI
+or APB when reset is asserted is abandoned, and the system must reset its
+side of those interfaces with the block.

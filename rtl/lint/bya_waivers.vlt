@@ -1,0 +1,7 @@
+// ============================================================================
+// bya_waivers.vlt : lint waivers, each with its reason
+// ============================================================================
+`verilator_config
+
+// Only the primary's fetches are served; the checker's fetch port exists for symmetry of the lockstep port
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bya_dcls.sv" -match "*chk_fetch_req_i*"

@@ -410,6 +410,21 @@ cycles of the fault event. Device reads and interrupt entries logged since
 the last confirmed point are replayed exactly, so no device is read twice.
 Live interrupts are masked until the replay has been consumed.
 
+Replay follows three rules beyond exact repetition:
+
+* A replayed interrupt is presented with the primary halted just before the
+  recorded instruction. If the core commits that instruction instead of a
+  trap entry, because its restored state does not enable the interrupt, the
+  entry is dropped and the live line decides afterwards. This is not a
+  divergence, because the faulty run may have taken an interrupt that the
+  correct run cannot take.
+* A WFI that ends without a trap is logged with the interrupt lines that
+  woke it. In replay those lines are presented from the WFI's commit until
+  the core's next commit, so the core wakes at the same point.
+* A device load whose index, address, size or kind differs from the log's
+  next device entry, or a device entry that is passed without being
+  consumed, is a replay divergence.
+
 At most RETRY_BUDGET rollbacks are allowed per RETRY_WINDOW cycles.
 ``safe_state_o`` is raised within 8 cycles of a fault event that would exceed
 the budget, an uncorrectable image word, a replay divergence, or any fault

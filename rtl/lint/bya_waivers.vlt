@@ -11,3 +11,6 @@ lint_off -rule SYMRSVDWORD -file "*rtl/bya_pkg.sv" -match "*interrupt*"
 
 // Bound checkers disable their properties on the asynchronous reset
 lint_off -rule SYNCASYNCNET -file "*rtl/chk/*"
+
+// The package also carries the image map and widths that only the testbench and software read
+lint_off -rule UNUSEDPARAM -file "*rtl/bya_pkg.sv"

@@ -1,0 +1,142 @@
+========================
+Biya-DCLS Design Review
+========================
+
+1 Method
+========
+
+The architecture was reviewed before design work by reviewers who had no
+part in it and read only the requirements and the plan. Each finding below
+has a concrete failing case and was accepted. A second reading of the plan
+against the requirements added the findings R2-1 to R2-5, which were worked
+by hand and not run at the time they were raised. The table gives the fix
+and the test or run that covers each finding. A test named here is in the
+test lists of the Makefile, and its present result is in the README's
+known-issues list when it fails.
+
+2 Findings
+==========
+
+The findings of both readings are listed in the following table.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 7 30 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Halt reached the primary two cycles after the commit that needed it,
+       so three back-to-back actuator writes at D = 32 opened a fourth
+       unconfirmed epoch and overflowed the sync-point and delta FIFOs.
+     - high
+     - Halt for cycle t+1 is computed from the unregistered commit beat of
+       cycle t and written into the primary's input register.
+     - Assertion in the sync controller's checker (no commit after a
+       halt-raising cycle), unit test ``dr1_actuator_burst``, top-level
+       test ``dr1_actuator_burst``.
+   * - DR-2
+     - A store committed at T and a load of the same word requested at T+1
+       missed the store in the forwarding search.
+     - high
+     - The store is written into the FIFO from the unregistered commit beat
+       and is visible to a lookup in the next cycle.
+     - Store FIFO unit test ``dr2_store_load_strobes``, top-level test
+       ``dr2_store_load``, load-path Murphi model.
+   * - DR-3
+     - A flat youngest-first pick over 64 entries plus a 64:1 byte mux in one
+       stage is about 2.1 ns against 1.74 ns.
+     - high
+     - Age is decided when a store is pushed (per-byte superseded bits), so
+       the second stage is an AND-OR.
+     - Synthesis at 575 MHz (``make synth``), not yet run.
+   * - DR-4
+     - A device load went to AR ahead of an older unconfirmed store to
+       another register of the same device.
+     - high
+     - A device-class load waits for the B response of every older
+       device-class store, and a wait on an unconfirmed one closes the epoch.
+     - Store FIFO unit test ``dr4_device_order``, top-level test
+       ``dr4_device_order``.
+   * - DR-5
+     - The stall budget assumed a close period of (D + 5) / 3 and missed the
+       open epoch in the limit of three.
+     - medium
+     - Budget corrected, both corners measured on the pitch-loop programs.
+     - Top-level tests ``dr5_stall_d8_i256`` and ``dr5_stall_d32_i16``.
+   * - DR-6
+     - 16 to 56 ordinary stores ahead of an actuator write put the write out
+       at D + 23 to D + 61.
+     - high
+     - Close trigger at eight stores per epoch, drain at one store per cycle
+       with several writes outstanding.
+     - Top-level tests ``dr6_release_d8`` and ``dr6_release_d32``.
+   * - DR-7
+     - A 20-cycle stall inside an epoch put detection 11 cycles late, and a
+       primary in WFI never closed its epoch.
+     - high
+     - Age trigger after INTERVAL cycles.
+     - Top-level tests ``dr7_detect_fast``, ``dr7_detect_stall`` and
+       ``dr7_detect_wfi``.
+   * - DR-8
+     - A device read in flight at a rollback had no instruction index.
+     - high
+     - Device reads issue only as the next instruction to commit, the log
+       entry is allocated at AR, and the re-executed load waits for its data.
+     - Top-level test ``dr8_devread_rollback``, epoch-protocol Murphi model.
+   * - DR-9
+     - The watchdog counted a slow device read or a WFI as a hang.
+     - high
+     - The watchdog counts only while nothing is owed to the primary.
+     - Unit tests ``dr9_*`` of the sync controller, top-level tests
+       ``dr9_slow_device``, ``dr9_long_wfi`` and ``dr9_hung_primary``.
+   * - DR-10
+     - An apply completed inside recovery turned a replayed device load
+       into a normal load.
+     - high
+     - An apply waits for the end of recovery and of replay, and a fault
+       aborts it.
+     - Sync controller unit test ``apply_fault``, epoch-protocol Murphi
+       model.
+   * - R2-1
+     - A transient fault in a base register sent a device read to the wrong
+       address before any comparison. After the rollback the log did not
+       match, so one transient ended in safe state.
+     - high
+     - A device-class read is issued only after the checker presents the
+       same instruction index, address and size. A difference is an
+       ordinary fault (DEVREQ). A replayed interrupt that the core cannot
+       take is dropped.
+     - Top-level test ``r2_1_devread_corrupt``.
+   * - R2-2
+     - A later epoch was confirmed in the cycle after an older epoch's
+       mismatch, so its delta was merged and the older command was lost.
+     - high
+     - No confirm event from the mismatch cycle until the restore ends.
+     - Assertion in the signature unit's checker, top-level test
+       ``r2_2_confirm_after_mismatch``, epoch-protocol Murphi model.
+   * - R2-3
+     - A primary that failed to wake from WFI while the checker took the
+       interrupt was never detected.
+     - high
+     - Fault when the checker's instruction count passes the primary's.
+     - Sync controller unit test ``checker_ahead``, top-level test
+       ``r2_3_wfi_no_wake``.
+   * - R2-4
+     - Replay hung at a WFI that had woken without a trap, because live
+       interrupts were masked.
+     - high
+     - A WFI wake-up without a trap is logged with its interrupt lines and
+       presented again in replay.
+     - Top-level test ``r2_4_wfi_replay``.
+   * - R2-5
+     - A load from the actuator region was forwarded and not logged, and a
+       status read passed an older held command.
+     - high
+     - The actuator region is device-class for ordering, forwarding and
+       logging.
+     - Store FIFO unit test ``actuator_load``, top-level test
+       ``r2_5_actuator_order``.

@@ -8,11 +8,17 @@ module bya_signature
     parameter int unsigned DEPTH = SYNC_FIFO_DEPTH
 ) (
     input  logic             clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The bound assertions also use the reset, as their disable condition
     input  logic             rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input  bya_commit_beat_t pri_sig_commit_i,
     input  bya_commit_beat_t chk_sig_commit_i,
     input  bya_close_t       sync_sig_close_d_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only flush and hold_confirm act on this unit
     input  bya_rollback_t    rcv_sig_ctl_q_i,
+    // verilator lint_on UNUSEDSIGNAL
     output bya_commit_beat_t sig_all_pri_commit_q_o,
     output bya_commit_beat_t sig_all_chk_commit_q_o,
     output bya_close_t       sig_all_close_q_o,
@@ -20,4 +26,273 @@ module bya_signature
     output bya_epoch_event_t sig_sync_chk_close_q_o,
     output bya_fault_t       sig_rcv_fault_q_o
 );
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam bya_sig_t SIG_INIT = '1;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  logic flush;
+  logic hold_confirm;
+
+  assign flush        = rcv_sig_ctl_q_i.flush;
+  assign hold_confirm = rcv_sig_ctl_q_i.hold_confirm;
+
+  // ==========================================================================
+  // Entry registers
+  // ==========================================================================
+  bya_commit_beat_t pri_beat_q;
+  bya_commit_beat_t chk_beat_q;
+  bya_close_t       close_q;
+  logic             flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pri_beat_q <= '0;
+      chk_beat_q <= '0;
+      close_q    <= '0;
+      flush_q    <= 1'b0;
+    end else begin
+      pri_beat_q <= pri_sig_commit_i;
+      chk_beat_q <= chk_sig_commit_i;
+      close_q    <= sync_sig_close_d_i;
+      flush_q    <= flush;
+    end
+  end
+
+  assign sig_all_pri_commit_q_o = pri_beat_q;
+  assign sig_all_chk_commit_q_o = chk_beat_q;
+  assign sig_all_close_q_o      = close_q;
+
+  // ==========================================================================
+  // Primary signature
+  // ==========================================================================
+  bya_sig_t pri_sig_q;
+  bya_sig_t pri_sig_fold;
+  bya_sig_t pri_sig_after;
+  bya_sig_t pri_sig_d;
+  logic     pri_sig_en;
+
+  bya_crc64 #(
+      .WIDTH(COMMIT_BEAT_W)
+  ) u_pri_crc64 (
+      .crc_i (pri_sig_q),
+      .data_i(pri_beat_q),
+      .crc_o (pri_sig_fold)
+  );
+
+  assign pri_sig_after = pri_beat_q.valid ? pri_sig_fold : pri_sig_q;
+  assign pri_sig_d     = (flush || close_q.valid) ? SIG_INIT : pri_sig_after;
+  assign pri_sig_en    = flush | close_q.valid | pri_beat_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pri_sig_q <= SIG_INIT;
+    end else if (pri_sig_en) begin
+      pri_sig_q <= pri_sig_d;
+    end
+  end
+
+  // ==========================================================================
+  // Sync-point FIFO
+  // ==========================================================================
+  bya_sync_entry_t [DEPTH-1:0] fifo_q;
+  bya_sync_entry_t             fifo_push_entry;
+  bya_sync_entry_t             fifo_head;
+  ptr_t                        fifo_write_ptr_q;
+  ptr_t                        fifo_read_ptr_q;
+  count_t                      fifo_count_q;
+  count_t                      fifo_count_d;
+  logic                        fifo_push;
+  logic                        fifo_pop;
+  logic                        fifo_head_valid;
+
+  // A close decided in the flush cycle belongs to the discarded epochs
+  assign fifo_push       = close_q.valid & ~flush & ~flush_q;
+  assign fifo_head       = fifo_q[fifo_read_ptr_q];
+  assign fifo_head_valid = (fifo_count_q != '0);
+
+  assign fifo_push_entry = '{signature: pri_sig_after, count: close_q.count, epoch: close_q.epoch};
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < int'(DEPTH); i++) begin
+      if (fifo_push && (fifo_write_ptr_q == PTR_W'(i))) begin
+        fifo_q[i] <= fifo_push_entry;
+      end
+    end
+  end
+
+  always_comb begin
+    fifo_count_d = fifo_count_q;
+    if (fifo_push && !fifo_pop) begin
+      fifo_count_d = fifo_count_q + COUNT_W'(1);
+    end else if (fifo_pop && !fifo_push) begin
+      fifo_count_d = fifo_count_q - COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_write_ptr_q <= '0;
+      fifo_read_ptr_q  <= '0;
+      fifo_count_q     <= '0;
+    end else if (flush) begin
+      fifo_write_ptr_q <= '0;
+      fifo_read_ptr_q  <= '0;
+      fifo_count_q     <= '0;
+    end else begin
+      if (fifo_push) begin
+        fifo_write_ptr_q <= (fifo_write_ptr_q == PTR_W'(DEPTH - 1)) ? '0 :
+            fifo_write_ptr_q + PTR_W'(1);
+      end
+      if (fifo_pop) begin
+        fifo_read_ptr_q <= (fifo_read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 :
+            fifo_read_ptr_q + PTR_W'(1);
+      end
+      fifo_count_q <= fifo_count_d;
+    end
+  end
+
+  // ==========================================================================
+  // Checker signature and close
+  // ==========================================================================
+  // The incremented count is kept in its own register, so the close decision
+  // is a mux and one compare with no carry chain in front of it.
+  bya_sig_t    chk_sig_q;
+  bya_sig_t    chk_sig_fold;
+  bya_sig_t    chk_sig_after;
+  bya_sig_t    chk_sig_d;
+  logic        chk_sig_en;
+  bya_icount_t chk_count_q;
+  bya_icount_t chk_count_inc_q;
+  bya_icount_t chk_count_after;
+  logic        chk_last;
+  logic        chk_close;
+  logic        chk_restart;
+
+  bya_crc64 #(
+      .WIDTH(COMMIT_BEAT_W)
+  ) u_chk_crc64 (
+      .crc_i (chk_sig_q),
+      .data_i(chk_beat_q),
+      .crc_o (chk_sig_fold)
+  );
+
+  assign chk_last        = chk_beat_q.valid & chk_beat_q.last;
+  assign chk_count_after = chk_last ? chk_count_inc_q : chk_count_q;
+  assign chk_close       = fifo_head_valid & (chk_count_after == fifo_head.count) & ~flush;
+  assign chk_restart     = flush | chk_close;
+  assign fifo_pop        = chk_close;
+
+  assign chk_sig_after   = chk_beat_q.valid ? chk_sig_fold : chk_sig_q;
+  assign chk_sig_d       = chk_restart ? SIG_INIT : chk_sig_after;
+  assign chk_sig_en      = chk_restart | chk_beat_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_sig_q <= SIG_INIT;
+    end else if (chk_sig_en) begin
+      chk_sig_q <= chk_sig_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_count_q     <= '0;
+      chk_count_inc_q <= ICOUNT_W'(1);
+    end else if (chk_restart) begin
+      chk_count_q     <= '0;
+      chk_count_inc_q <= ICOUNT_W'(1);
+    end else if (chk_last) begin
+      chk_count_q     <= chk_count_inc_q;
+      chk_count_inc_q <= chk_count_inc_q + ICOUNT_W'(1);
+    end
+  end
+
+  // ==========================================================================
+  // Compare stage
+  // ==========================================================================
+  logic          compare_valid_s2;
+  bya_epoch_id_t compare_epoch_s2;
+  bya_sig_t      compare_pri_sig_s2;
+  bya_sig_t      compare_chk_sig_s2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_valid_s2 <= 1'b0;
+      compare_epoch_s2 <= '0;
+    end else begin
+      compare_valid_s2 <= chk_close;
+      if (chk_close) begin
+        compare_epoch_s2 <= fifo_head.epoch;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_close) begin
+      compare_pri_sig_s2 <= fifo_head.signature;
+      compare_chk_sig_s2 <= chk_sig_after;
+    end
+  end
+
+  assign sig_sync_chk_close_q_o = '{valid: compare_valid_s2, epoch: compare_epoch_s2};
+
+  // ==========================================================================
+  // Event stage
+  // ==========================================================================
+  // After a mismatch every later result is held back until the flush,
+  // because the epochs behind it are rolled back with it. Results are also
+  // held back while a rollback owns the cores, to avoid a second fault.
+  logic             sig_equal;
+  logic             mismatch;
+  logic             mismatch_seen_q;
+  logic             event_block;
+  bya_epoch_event_t confirm_s3;
+  logic             fault_valid_s3;
+  bya_sig_t         fault_pri_sig_s3;
+  bya_sig_t         fault_chk_sig_s3;
+
+  assign sig_equal   = (compare_pri_sig_s2 == compare_chk_sig_s2);
+  assign mismatch    = compare_valid_s2 & ~sig_equal & ~flush;
+  assign event_block = mismatch_seen_q | hold_confirm;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mismatch_seen_q <= 1'b0;
+      confirm_s3      <= '0;
+      fault_valid_s3  <= 1'b0;
+    end else begin
+      mismatch_seen_q  <= ~flush & (mismatch_seen_q | mismatch);
+      confirm_s3.valid <= compare_valid_s2 & sig_equal & ~flush & ~event_block;
+      fault_valid_s3   <= mismatch & ~event_block;
+      if (compare_valid_s2) begin
+        confirm_s3.epoch <= compare_epoch_s2;
+      end
+    end
+  end
+
+  // The fault record is reset so that it never carries X to the registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_pri_sig_s3 <= '0;
+      fault_chk_sig_s3 <= '0;
+    end else if (mismatch && !event_block) begin
+      fault_pri_sig_s3 <= compare_pri_sig_s2;
+      fault_chk_sig_s3 <= compare_chk_sig_s2;
+    end
+  end
+
+  // Hold-confirm also masks a registered event in the cycle it rises
+  always_comb begin
+    sig_all_confirm_q_o       = confirm_s3;
+    sig_all_confirm_q_o.valid = confirm_s3.valid & ~hold_confirm;
+    sig_rcv_fault_q_o.valid   = fault_valid_s3 & ~hold_confirm;
+    sig_rcv_fault_q_o.cause   = sig_rcv_fault_q_o.valid ? CAUSE_MISMATCH : CAUSE_NONE;
+    sig_rcv_fault_q_o.pri_sig = fault_pri_sig_s3;
+    sig_rcv_fault_q_o.chk_sig = fault_chk_sig_s3;
+  end
+
 endmodule

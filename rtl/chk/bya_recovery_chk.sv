@@ -1,0 +1,206 @@
+// ============================================================================
+// bya_recovery_chk.sv : assertions of the recovery manager
+// ============================================================================
+
+// Lint without assertions sees the inputs as unread, and the checker reads only some fields
+// verilator lint_off UNUSEDSIGNAL
+// Assertions sample the reset as a plain signal in disable iff
+// verilator lint_off SYNCASYNCNET
+module bya_recovery_chk
+  import bya_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             apb_psel_i,
+    input logic                             apb_penable_i,
+    input logic                             apb_pwrite_i,
+    input logic            [APB_ADDR_W-1:0] apb_paddr_i,
+    input logic            [    DATA_W-1:0] apb_prdata_o,
+    input logic                             apb_pready_o,
+    input logic                             apb_pslverr_o,
+    input logic                             pri_rcv_halt_q_i,
+    input bya_fault_t                       sig_rcv_fault_q_i,
+    input bya_fault_t                       sync_rcv_fault_q_i,
+    input bya_fault_t                       mem_rcv_fault_q_i,
+    input bya_fault_t                       log_rcv_fault_q_i,
+    input logic                             sync_rcv_apply_load_d_i,
+    input logic                             ckpt_rcv_restore_done_q_i,
+    input logic                             ckpt_rcv_ecc_fatal_q_i,
+    input logic                             ckpt_rcv_inject_done_q_i,
+    input bya_rollback_t                    rcv_all_ctl_q_o,
+    input logic                             rcv_sync_apply_req_q_o,
+    input bya_ecc_inject_t                  rcv_ckpt_inject_q_o,
+    input logic                             rcv_safe_state_q_o,
+    input bya_cfg_t                         shadow_q,
+    input bya_cfg_t                         active_q,
+    input logic                             rollback,
+    input logic                             over_budget,
+    input logic                             in_recovery,
+    input logic                             inject_write
+);
+
+  logic          past_valid_q;
+  logic          access;
+  logic          fault_any;
+  bya_rollback_t ctl;
+
+  assign access = apb_psel_i & apb_penable_i & apb_pready_o;
+  assign fault_any = sig_rcv_fault_q_i.valid | sync_rcv_fault_q_i.valid |
+      mem_rcv_fault_q_i.valid | log_rcv_fault_q_i.valid;
+  assign ctl = rcv_all_ctl_q_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
+  function automatic logic cfg_ok(bya_cfg_t cfg);
+    return cfg.delay >= DELAY_W'(DELAY_MIN) && cfg.delay <= DELAY_W'(DELAY_MAX) &&
+        cfg.interval >= ICOUNT_W'(INTERVAL_MIN) && cfg.interval <= ICOUNT_W'(INTERVAL_MAX) &&
+        cfg.watchdog >= WDOG_W'(WATCHDOG_MIN) && cfg.retry_window != '0 &&
+        (cfg.dev_base & ~cfg.dev_mask) == '0 && (cfg.act_base & ~cfg.act_mask) == '0 &&
+        ~|(cfg.dev_mask[ADDR_W-2:0] & ~cfg.dev_mask[ADDR_W-1:1]) &&
+        ~|(cfg.act_mask[ADDR_W-2:0] & ~cfg.act_mask[ADDR_W-1:1]);
+  endfunction
+
+  // ==========================================================================
+  // APB target
+  // ==========================================================================
+  a_pready_low_in_first_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !past_valid_q |-> !apb_pready_o);
+
+  a_pready_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q |-> apb_pready_o);
+
+  a_prdata_only_on_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(access && !apb_pwrite_i) |-> apb_prdata_o == '0);
+
+  a_pslverr_only_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pslverr_o |-> access);
+
+  a_error_changes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    access && apb_pwrite_i && apb_pslverr_o |=> $stable(
+      shadow_q
+  ));
+
+  a_shadow_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_ok(shadow_q));
+
+  a_active_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_ok(active_q));
+
+  a_active_changes_at_apply :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sync_rcv_apply_load_d_i |=> $stable(
+      active_q
+  ));
+
+  a_apply_request_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sync_rcv_apply_load_d_i |=> !rcv_sync_apply_req_q_o);
+
+  a_inject_self_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ckpt_rcv_inject_done_q_i && !inject_write |=> !rcv_ckpt_inject_q_o.armed);
+
+  // ==========================================================================
+  // Rollback sequence
+  // ==========================================================================
+  a_flush_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl.flush |=> !ctl.flush);
+
+  a_flush_after_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl.flush |-> ctl.halt_both && $past(
+      ctl.halt_both
+  ) && $past(
+      pri_rcv_halt_q_i
+  ));
+
+  a_restore_after_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl.restore_start |-> $past(ctl.flush));
+
+  a_release_after_restore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl.release_cores |-> $past(
+      ckpt_rcv_restore_done_q_i
+  ) && ctl.preload && !ctl.halt_both);
+
+  a_release_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctl.release_cores |=> !ctl.release_cores && ctl.recovery);
+
+  a_halt_holds_confirm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl.halt_both |-> ctl.hold_confirm);
+
+  a_rollback_in_budget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rollback |-> !over_budget);
+
+  a_rollback_starts_halt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rollback |=> ctl.halt_both && ctl.hold_confirm && ctl.recovery);
+
+  // ==========================================================================
+  // Escalation
+  // ==========================================================================
+  a_safe_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rcv_safe_state_q_o |=> rcv_safe_state_q_o);
+
+  a_safe_halts_both :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rcv_safe_state_q_o |-> ctl.halt_both && ctl.hold_confirm && !ctl.recovery);
+
+  a_safe_output :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rcv_safe_state_q_o == ctl.safe_state);
+
+  a_replay_fault_escalates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    log_rcv_fault_q_i.valid && log_rcv_fault_q_i.cause == CAUSE_REPLAY |=> rcv_safe_state_q_o);
+
+  a_ecc_fatal_escalates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ckpt_rcv_ecc_fatal_q_i |=> rcv_safe_state_q_o);
+
+  a_recovery_fault_escalates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fault_any && in_recovery |=> rcv_safe_state_q_o);
+
+  a_budget_escalates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fault_any && !ctl.recovery && !ctl.safe_state && over_budget |=> rcv_safe_state_q_o);
+
+endmodule
+
+bind bya_recovery bya_recovery_chk u_recovery_chk (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .apb_psel_i               (apb_psel_i),
+    .apb_penable_i            (apb_penable_i),
+    .apb_pwrite_i             (apb_pwrite_i),
+    .apb_paddr_i              (apb_paddr_i),
+    .apb_prdata_o             (apb_prdata_o),
+    .apb_pready_o             (apb_pready_o),
+    .apb_pslverr_o            (apb_pslverr_o),
+    .pri_rcv_halt_q_i         (pri_rcv_halt_q_i),
+    .sig_rcv_fault_q_i        (sig_rcv_fault_q_i),
+    .sync_rcv_fault_q_i       (sync_rcv_fault_q_i),
+    .mem_rcv_fault_q_i        (mem_rcv_fault_q_i),
+    .log_rcv_fault_q_i        (log_rcv_fault_q_i),
+    .sync_rcv_apply_load_d_i  (sync_rcv_apply_load_d_i),
+    .ckpt_rcv_restore_done_q_i(ckpt_rcv_restore_done_q_i),
+    .ckpt_rcv_ecc_fatal_q_i   (ckpt_rcv_ecc_fatal_q_i),
+    .ckpt_rcv_inject_done_q_i (ckpt_rcv_inject_done_q_i),
+    .rcv_all_ctl_q_o          (rcv_all_ctl_q_o),
+    .rcv_sync_apply_req_q_o   (rcv_sync_apply_req_q_o),
+    .rcv_ckpt_inject_q_o      (rcv_ckpt_inject_q_o),
+    .rcv_safe_state_q_o       (rcv_safe_state_q_o),
+    .shadow_q                 (u_regs.shadow_q),
+    .active_q                 (u_regs.active_q),
+    .rollback                 (u_seq.rollback),
+    .over_budget              (u_seq.over_budget),
+    .in_recovery              (u_seq.in_recovery),
+    .inject_write             (u_regs.write && apb_paddr_i == 12'h034)
+);

@@ -1,0 +1,206 @@
+// ============================================================================
+// bya_replay_log_chk.sv : assertions of the replay log
+// ============================================================================
+
+// Lint without assertions sees the inputs as unread, and the checker reads only some fields
+// verilator lint_off UNUSEDSIGNAL
+// Assertions sample the reset as a plain signal in disable iff
+// verilator lint_off SYNCASYNCNET
+module bya_replay_log_chk
+  import bya_pkg::*;
+#(
+    parameter int unsigned DEPTH = REPLAY_DEPTH,
+    parameter int unsigned PTR_W = $clog2(DEPTH)
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input bya_commit_beat_t             pri_log_commit_i,
+    input bya_devread_alloc_t           mem_log_alloc_d_i,
+    input bya_devread_done_t            mem_log_done_d_i,
+    input bya_devread_alloc_t           mem_log_replay_req_d_i,
+    input bya_rollback_t                rcv_log_ctl_q_i,
+    input logic                         log_sync_irq_halt_d_o,
+    input logic                         log_mem_full_q_o,
+    input bya_replay_rsp_t              log_mem_rsp_q_o,
+    input logic                         log_all_replay_active_q_o,
+    input bya_fault_t                   log_rcv_fault_q_o,
+    input logic               [PTR_W:0] tail_q,
+    input logic               [PTR_W:0] commit_q,
+    input logic               [PTR_W:0] free_q,
+    input logic               [PTR_W:0] free_d,
+    input logic               [PTR_W:0] end_q,
+    input logic                         armed_q,
+    input logic                         pend_valid_q,
+    input logic                         pend_done_q,
+    input logic                         wr_pend,
+    input logic                         irq_wr_valid_q,
+    input logic                         wr_irq,
+    input logic                         rec_irq,
+    input logic                         beat_irq_trap,
+    input logic                         req_valid_q,
+    input logic                         slot0_valid_q,
+    input logic                         slot1_valid_q,
+    input logic               [PTR_W:0] slot0_ptr_q,
+    input logic                         consume_replay
+);
+
+  typedef logic [PTR_W:0] ptr_t;
+
+  ptr_t used;
+  ptr_t consumed;
+  ptr_t replay_span;
+  logic past_valid_q;
+
+  assign used        = tail_q - free_q;
+  assign consumed    = commit_q - free_q;
+  assign replay_span = end_q - free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Pointer order
+  // ==========================================================================
+  a_used_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used <= ptr_t'(DEPTH));
+
+  a_commit_in_log :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consumed <= used);
+
+  a_replay_end_in_log :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q |-> replay_span <= used);
+
+  a_commit_before_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    armed_q |-> (commit_q - free_q) < replay_span);
+
+  a_free_only_consumed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_d - free_q) <= consumed);
+
+  a_full_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q |-> log_mem_full_q_o == (used == ptr_t'(DEPTH)));
+
+  // ==========================================================================
+  // Allocation and completion
+  // ==========================================================================
+  a_alloc_not_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_log_alloc_d_i.valid |-> !log_mem_full_q_o);
+
+  a_alloc_one_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_log_alloc_d_i.valid |-> !pend_valid_q || wr_pend);
+
+  a_alloc_not_in_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_log_alloc_d_i.valid |-> !armed_q);
+
+  a_alloc_not_with_irq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_log_alloc_d_i.valid |-> !rec_irq);
+
+  a_done_matches_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_log_done_d_i.valid |-> pend_valid_q && !pend_done_q);
+
+  a_irq_stage_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_irq |-> !irq_wr_valid_q || wr_irq);
+
+  a_irq_entry_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_irq_trap && !armed_q |-> !log_mem_full_q_o);
+
+  a_irq_entry_consumed_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_irq |-> commit_q == tail_q);
+
+  // ==========================================================================
+  // Replay handshake
+  // ==========================================================================
+  a_active_needs_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_all_replay_active_q_o |-> armed_q);
+
+  a_request_in_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_log_replay_req_d_i.valid |-> log_all_replay_active_q_o);
+
+  a_request_one_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_log_replay_req_d_i.valid |-> !req_valid_q);
+
+  a_response_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    log_mem_rsp_q_o.valid |=> !log_mem_rsp_q_o.valid);
+
+  a_response_follows_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_mem_rsp_q_o.valid |-> $past(
+      req_valid_q
+  ));
+
+  a_fault_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    log_rcv_fault_q_o.valid |-> log_rcv_fault_q_o.cause == CAUSE_REPLAY);
+
+  // ==========================================================================
+  // Lookahead
+  // ==========================================================================
+  a_slot_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot1_valid_q |-> slot0_valid_q);
+
+  a_slot_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot0_valid_q |-> slot0_ptr_q == commit_q);
+
+  a_slot_only_in_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot0_valid_q |-> armed_q);
+
+  a_beat_sees_lookahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    log_all_replay_active_q_o && pri_log_commit_i.valid |-> slot0_valid_q);
+
+  a_consume_in_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume_replay |-> commit_q != end_q);
+
+  a_halt_honoured :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    log_sync_irq_halt_d_o && !rcv_log_ctl_q_i.flush |=> !pri_log_commit_i.valid);
+
+endmodule
+
+bind bya_replay_log bya_replay_log_chk #(
+    .DEPTH(DEPTH)
+) u_replay_log_chk (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .pri_log_commit_i         (pri_log_commit_i),
+    .mem_log_alloc_d_i        (mem_log_alloc_d_i),
+    .mem_log_done_d_i         (mem_log_done_d_i),
+    .mem_log_replay_req_d_i   (mem_log_replay_req_d_i),
+    .rcv_log_ctl_q_i          (rcv_log_ctl_q_i),
+    .log_sync_irq_halt_d_o    (log_sync_irq_halt_d_o),
+    .log_mem_full_q_o         (log_mem_full_q_o),
+    .log_mem_rsp_q_o          (log_mem_rsp_q_o),
+    .log_all_replay_active_q_o(log_all_replay_active_q_o),
+    .log_rcv_fault_q_o        (log_rcv_fault_q_o),
+    .tail_q                   (tail_q),
+    .commit_q                 (commit_q),
+    .free_q                   (free_q),
+    .free_d                   (free_d),
+    .end_q                    (end_q),
+    .armed_q                  (armed_q),
+    .pend_valid_q             (pend_valid_q),
+    .pend_done_q              (pend_done_q),
+    .wr_pend                  (wr_pend),
+    .irq_wr_valid_q           (irq_wr_valid_q),
+    .wr_irq                   (wr_irq),
+    .rec_irq                  (rec_irq),
+    .beat_irq_trap            (beat_irq_trap),
+    .req_valid_q              (req_q.valid),
+    .slot0_valid_q            (slot_q[0].valid),
+    .slot1_valid_q            (slot_q[1].valid),
+    .slot0_ptr_q              (slot_q[0].ptr),
+    .consume_replay           (consume_replay)
+);

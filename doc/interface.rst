@@ -306,8 +306,8 @@ store of a discarded epoch never reaches AXI.
 6 APB4 target
 =============
 
-The target has zero wait states: ``apb_pready_o`` is high whenever the block
-is out of reset. Reads return the register value in the access phase. A
+The target has zero wait states: ``apb_pready_o`` is high from the first
+clock edge after reset ends. Reads return the register value in the access phase. A
 write takes effect only when ``apb_pstrb_i`` is all ones. The access
 completes with ``apb_pslverr_o`` high and changes nothing when the address
 is unmapped, the register is read-only, the value is out of range, or the
@@ -385,7 +385,10 @@ have no bit set outside the mask. Other values are refused.
    ==== ================= ============================================================
 
 The fault record latches at the first fault event after reset or after
-CTRL.CLR_FAULT.
+CTRL.CLR_FAULT. A fault event that exceeds the retry budget is recorded with
+cause BUDGET, not with its own cause. When several units report a fault in
+the same cycle, the record keeps the first of signature unit, sync
+controller, memory path and replay log, in that order.
 
 7.3 Parameter apply
 -------------------
@@ -440,7 +443,9 @@ While ``rst_ni`` is low every ready and valid output is low: ``axi_*valid_o``,
 ``axi_bready_o``, ``axi_rready_o``, ``apb_pready_o``, and the ready and
 response fields of both input bundles. No port accepts a transfer while the
 block is in reset. The checker's bundle holds halt high for D cycles after
-reset ends. The registers take their reset values, the image takes its reset
+reset ends, so both cores must leave reset in the same cycle as the block. A
+system that holds the cores in reset longer must release the checker exactly
+D cycles after the primary. The registers take their reset values, the image takes its reset
 value, and every FIFO and the replay log are empty. The block has one reset
 domain, so no part of it can be reset alone. A transfer that is open on AXI
 or APB when reset is asserted is abandoned, and the system must reset its

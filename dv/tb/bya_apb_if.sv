@@ -1,0 +1,19 @@
+// ============================================================================
+// bya_apb_if.sv : APB4 signals between the testbench and the block
+// ============================================================================
+
+interface bya_apb_if (
+    input logic clk_i
+);
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0]  pstrb;
+  logic [2:0]  pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic [63:0] cycle;
+endinterface

@@ -14,7 +14,11 @@ TOP_TESTS  := dv/tests/top_tests.list
 KNOWN      := dv/tests/known_failures.list
 UNITS      := sync_ctrl store_fifo
 
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
+include tools/synth.mk
+-include dv/coverage.mk
 -include dv/programs.mk
 -include dv/model/model.mk
 -include dv/formal/formal.mk
@@ -38,6 +42,9 @@ help:
 	@echo "make model   Murphi models of the epoch protocol and the load path"
 	@echo "make formal  SymbiYosys proofs at small sizes"
 	@echo "make programs  rebuild the pitch-loop programs, commit logs and traces"
+	@echo "make synth   synthesis of the whole design at the slow corner"
+	@echo "make coverage  line and branch coverage of the RTL, 90% each"
+	@echo "make mutants   deliberate one-line RTL faults against the tests"
 
 # ============================================================================
 # Lint

@@ -23,7 +23,9 @@ set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# Reset is unbuffered before placement
+# Reset is unbuffered before placement, so it is not timed
+set_input_delay -max $input_max -clock clk [get_ports rst_ni]
+set_input_delay -min $input_min -clock clk [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
 set_load 2.0 [all_outputs]

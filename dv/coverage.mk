@@ -1,0 +1,180 @@
+# ============================================================================
+# coverage.mk : line and branch coverage of the RTL in Verilator
+# ============================================================================
+
+# Leave the default goal to the including Makefile
+COV_SAVED_GOAL := $(.DEFAULT_GOAL)
+
+COV_DIR         ?= $(BUILD)/cov
+COV_MIN         ?= 90
+COV_WAIVERS     := dv/coverage_waivers.txt
+COV_RTL_PREFIX  := rtl/
+COV_SKIP_PREFIX := rtl/chk/
+VERILATOR_COV   ?= verilator_coverage
+
+# Verilator 5.052 has no separate branch switch: --coverage-line records
+# every if, else, case item and ?: arm as a branch point of its own.
+COV_BUILD_FLAGS  = $(VL_BUILD_FLAGS) --coverage-line
+COV_RUN_FLAGS    = $(VL_RUN_FLAGS) +verilator+coverage+file+$(COV_DIR)/dat/$(1)/{test}_{seed}.dat
+
+.PHONY: coverage coverage-build
+
+# ============================================================================
+# Build
+# ============================================================================
+coverage-build:
+	@mkdir -p $(COV_DIR)/vl
+	@echo "$(VERILATOR) coverage build bya_tb"
+	@$(VERILATOR) $(COV_BUILD_FLAGS) --Mdir $(COV_DIR)/vl/bya_tb -o Vbya_tb --top-module bya_tb \
+	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) > $(COV_DIR)/vl/bya_tb.log 2>&1 \
+	  || { tail -40 $(COV_DIR)/vl/bya_tb.log; exit 1; }
+	@for unit in $(UNITS); do \
+	  echo "$(VERILATOR) coverage build unit $$unit"; \
+	  $(VERILATOR) $(COV_BUILD_FLAGS) --Mdir $(COV_DIR)/vl/bya_$${unit}_tb -o Vbya_$${unit}_tb \
+	    --top-module bya_$${unit}_tb -f $(RTL_F) -f $(CHK_F) -f dv/unit/$$unit/tb.f \
+	    > $(COV_DIR)/vl/bya_$${unit}_tb.log 2>&1 || { tail -40 $(COV_DIR)/vl/bya_$${unit}_tb.log; exit 1; }; \
+	done
+
+# ============================================================================
+# Runs, merge and report
+# ============================================================================
+# Only runs that passed count. A missing test list or an empty merge fails.
+# The runners' totals are printed behind a prefix, so that the totals of CI
+# count every test once.
+coverage: coverage-build
+	@rm -rf $(COV_DIR)/dat $(COV_DIR)/runs $(COV_DIR)/logs && mkdir -p $(COV_DIR)/dat $(COV_DIR)/runs
+	@rc=0; \
+	for unit in $(UNITS); do \
+	  mkdir -p $(COV_DIR)/dat/unit_$$unit; \
+	  dv/scripts/run_tests.sh cov-unit-$$unit dv/unit/$$unit/tests.list $(KNOWN) \
+	    $(COV_DIR)/logs/unit_$$unit $(JOBS) \
+	    "$(COV_DIR)/vl/bya_$${unit}_tb/Vbya_$${unit}_tb +TEST={test} +SEED={seed} $(call COV_RUN_FLAGS,unit_$$unit)" \
+	    > $(COV_DIR)/runs/unit_$$unit.txt; \
+	  echo "coverage: $$(tail -1 $(COV_DIR)/runs/unit_$$unit.txt)"; \
+	  grep -q 'is missing or empty' $(COV_DIR)/runs/unit_$$unit.txt && rc=1; \
+	done; \
+	mkdir -p $(COV_DIR)/dat/top; \
+	dv/scripts/run_tests.sh cov-top $(TOP_TESTS) $(KNOWN) $(COV_DIR)/logs/top $(JOBS) \
+	  "$(COV_DIR)/vl/bya_tb/Vbya_tb +TEST={test} +SEED={seed} $(call COV_RUN_FLAGS,top)" \
+	  > $(COV_DIR)/runs/top.txt; \
+	echo "coverage: $$(tail -1 $(COV_DIR)/runs/top.txt)"; \
+	grep -q 'is missing or empty' $(COV_DIR)/runs/top.txt && rc=1; \
+	[ $$rc = 0 ] || { echo "coverage: a test list is missing or empty"; exit 1; }
+	@files=""; \
+	for run in $(COV_DIR)/runs/*.txt; do \
+	  name=$$(basename $$run .txt); \
+	  while read -r _ verdict test _ seed _; do \
+	    [ "$$verdict" = PASS ] && files="$$files $(COV_DIR)/dat/$$name/$${test}_$${seed}.dat"; \
+	  done < <(grep -E '^cov-[A-Za-z0-9_-]+ PASS ' $$run); \
+	done; \
+	[ -n "$$files" ] || { echo "coverage: no passing run to merge"; exit 1; }; \
+	for f in $$files; do test -s $$f || { echo "coverage: missing $$f"; exit 1; }; done; \
+	$(VERILATOR_COV) --write $(COV_DIR)/merged.dat $$files > $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; exit 1; }; \
+	$(VERILATOR_COV) --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat >> $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; exit 1; }; \
+	rm -rf $(COV_DIR)/annotated; \
+	$(VERILATOR_COV) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
+	  >> $(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; exit 1; }
+	@python3 -c "$$COVERAGE_SUMMARY" $(COV_DIR)/merged.info $(COV_WAIVERS) $(COV_RTL_PREFIX) \
+	  $(COV_SKIP_PREFIX) $(COV_MIN) | tee $(COV_DIR)/summary.txt; exit $${PIPESTATUS[0]}
+
+# ----------------------------------------------------------------------------
+# Summary of the lcov data, RTL files only
+# ----------------------------------------------------------------------------
+define COVERAGE_SUMMARY
+import os, re, sys
+
+info, waiver_file, prefix, skip, minimum = sys.argv[1:6]
+minimum = float(minimum)
+root = os.getcwd() + os.sep
+
+# Waivers: file, line or range, reason
+waivers = []
+problems = []
+if os.path.exists(waiver_file):
+    for number, text in enumerate(open(waiver_file), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split(None, 2)
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", fields[1]) if len(fields) > 1 else None
+        if len(fields) < 3 or not match:
+            problems.append("%s:%d: needs file, line or range, and a reason" % (waiver_file, number))
+            continue
+        first = int(match.group(1))
+        last = int(match.group(2) or first)
+        waivers.append([fields[0], first, last, fields[2], 0])
+else:
+    problems.append("%s is missing" % waiver_file)
+
+# Line (DA) and branch (BRDA) records
+files = {}
+current = None
+for text in open(info):
+    text = text.strip()
+    if text.startswith("SF:"):
+        path = text[3:]
+        if path.startswith(root):
+            path = path[len(root):]
+        current = None
+        if path.startswith(prefix) and not path.startswith(skip):
+            current = files.setdefault(path, {"lines": {}, "branches": {}})
+    elif current is None:
+        continue
+    elif text.startswith("DA:"):
+        line, count = text[3:].split(",")[:2]
+        current["lines"][int(line)] = current["lines"].get(int(line), 0) + int(count)
+    elif text.startswith("BRDA:"):
+        line, block, arm, count = text[5:].split(",")
+        key = (int(line), block, arm)
+        hits = 0 if count == "-" else int(count)
+        current["branches"][key] = current["branches"].get(key, 0) + hits
+
+def waived(path, line):
+    for waiver in waivers:
+        if waiver[0] == path and waiver[1] <= line <= waiver[2]:
+            waiver[4] += 1
+            return True
+    return False
+
+totals = [0, 0, 0, 0, 0]
+rows = []
+for path in sorted(files):
+    data = files[path]
+    lines = [(n, c) for n, c in data["lines"].items() if not waived(path, n)]
+    branches = [(k, c) for k, c in data["branches"].items() if not waived(path, k[0])]
+    skipped = len(data["lines"]) - len(lines) + len(data["branches"]) - len(branches)
+    row = [sum(1 for _, c in lines if c), len(lines),
+           sum(1 for _, c in branches if c), len(branches), skipped]
+    totals = [a + b for a, b in zip(totals, row)]
+    rows.append((path, row))
+
+def share(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+print("%-40s %-18s %-18s %7s" % ("RTL file", "lines", "branches", "waived"))
+for path, (lh, lt, bh, bt, skipped) in rows:
+    print("%-40s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%% %7d" %
+          (path, lh, lt, share(lh, lt), bh, bt, share(bh, bt), skipped))
+lh, lt, bh, bt, skipped = totals
+print("%-40s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%% %7d" %
+      ("total", lh, lt, share(lh, lt), bh, bt, share(bh, bt), skipped))
+
+for waiver in waivers:
+    if waiver[4] == 0:
+        problems.append("waiver %s %d-%d matches no coverage point" % tuple(waiver[:3]))
+if not files:
+    problems.append("no RTL file in %s" % info)
+if share(lh, lt) < minimum:
+    problems.append("line coverage %.1f%% is below %g%%" % (share(lh, lt), minimum))
+if share(bh, bt) < minimum:
+    problems.append("branch coverage %.1f%% is below %g%%" % (share(bh, bt), minimum))
+for problem in problems:
+    print("coverage: " + problem)
+print("coverage: %s" % ("FAIL" if problems else "PASS"))
+sys.exit(1 if problems else 0)
+endef
+export COVERAGE_SUMMARY
+
+.DEFAULT_GOAL := $(COV_SAVED_GOAL)

@@ -1,0 +1,56 @@
+# ============================================================================
+# mutants.mk : run the deliberate one-line RTL faults of the table
+# ============================================================================
+
+# Leave the default goal to the including Makefile
+MUTANT_SAVED_GOAL := $(.DEFAULT_GOAL)
+
+MUTANT_TABLE   ?= dv/mutants/mutants.tsv
+MUTANT_WAIVERS := dv/mutants/waivers.txt
+MUTANT_UNITS   ?= stagger signature sync_ctrl store_fifo state_ckpt replay_log recovery
+MUTANT_MAX_WAIVED := 2
+
+MUTANT_ENV      = VERILATOR='$(VERILATOR)' JOBS=$(JOBS) KNOWN=$(KNOWN) \
+                  MUTANT_VL_BUILD_FLAGS='$(VL_BUILD_FLAGS)' MUTANT_VL_RUN_FLAGS='$(VL_RUN_FLAGS)'
+
+.PHONY: mutants mutants-report
+
+# ============================================================================
+# Runs and verdict
+# ============================================================================
+# Every row of the chosen units runs, in order, on its own copy. A survivor
+# fails the target unless waivers.txt names it with a reason, and a wall-clock
+# time-out fails it too, because it decides nothing.
+mutants:
+	@test -f $(MUTANT_TABLE) || { echo "mutants: no table $(MUTANT_TABLE)"; exit 1; }
+	@rm -rf $(BUILD)/mutants/base_*
+	@ids=$$(awk -F'\t' -v units=" $(MUTANT_UNITS) " '/^M[0-9]+\t/ && index(units, " " $$2 " ") {print $$1}' \
+	  $(MUTANT_TABLE)); \
+	[ -n "$$ids" ] || { echo "mutants: no rows for units $(MUTANT_UNITS)"; exit 1; }; \
+	rc=0; \
+	for id in $$ids; do \
+	  $(MUTANT_ENV) dv/mutants/run.sh $$id --table $(MUTANT_TABLE) --build $(BUILD) || rc=1; \
+	done; \
+	[ $$rc = 0 ] || { echo "mutants: a run could not finish"; exit 1; }
+	@$(MAKE) --no-print-directory mutants-report
+
+# Verdict over the table as it stands, without running anything
+mutants-report:
+	@awk -F'\t' -v units=" $(MUTANT_UNITS) " -v max=$(MUTANT_MAX_WAIVED) ' \
+	  FILENAME != table && NF && $$0 !~ /^#/ { \
+	    split($$0, f, /[ \t]+/); reason = $$0; sub(/^[^ \t]+[ \t]+/, "", reason); \
+	    if (reason == $$0 || reason == "") { print "mutants: waiver without a reason: " $$0; bad = 1 } \
+	    waived[f[1]] = 1; next } \
+	  FILENAME == table && /^M[0-9]+\t/ && index(units, " " $$2 " ") { \
+	    result = $$9; \
+	    if (result == "survived" && ($$1 in waived)) { result = "waived"; nwaived++ } \
+	    count[result]++; rows++; \
+	    if (result != "killed" && result != "waived") { print "mutants: " $$1 " " $$2 " " $$4 ":" $$5 " " (result == "" ? "not run" : result); bad = 1 } } \
+	  END { \
+	    printf "mutants: %d killed, %d survived, %d waived, %d timeout\n", \
+	      count["killed"], count["survived"], count["waived"], count["timeout"]; \
+	    if (nwaived > max) { print "mutants: more than " max " waived"; bad = 1 } \
+	    if (rows == 0) { print "mutants: no rows left to judge"; bad = 1 } \
+	    exit bad }' table=$(MUTANT_TABLE) $(wildcard $(MUTANT_WAIVERS)) $(MUTANT_TABLE)
+
+.DEFAULT_GOAL := $(MUTANT_SAVED_GOAL)

@@ -1,0 +1,212 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : apply one mutant to a copy and run its tests
+# ============================================================================
+# Usage: run.sh ID | base BENCH [--table FILE] [--build DIR]
+set -uo pipefail
+shopt -u patsub_replacement 2> /dev/null || true
+export LC_ALL=C
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+
+id=$1
+shift
+bench_arg=""
+if [ "$id" = base ]; then
+  bench_arg=$1
+  shift
+fi
+table=dv/mutants/mutants.tsv
+build=build
+while [ $# -gt 0 ]; do
+  case $1 in
+    --table) table=$2; shift 2 ;;
+    --build) build=$2; shift 2 ;;
+    *) echo "run.sh: unknown argument $1" >&2; exit 2 ;;
+  esac
+done
+case $build in /*) ;; *) build=$root/$build ;; esac
+case $table in /*) ;; *) table=$root/$table ;; esac
+
+# ----------------------------------------------------------------------------
+# Settings from the Makefile, with the same defaults
+# ----------------------------------------------------------------------------
+verilator=${VERILATOR:-verilator}
+jobs=${JOBS:-$(nproc)}
+build_flags=${MUTANT_VL_BUILD_FLAGS:---binary --timing --assert -j $jobs -O2 --x-assign unique \
+--x-initial unique -Wno-fatal -Wno-lint -Wno-style --error-limit 50}
+run_flags=${MUTANT_VL_RUN_FLAGS:-+verilator+rand+reset+2 +verilator+seed+\{seed\}}
+known=${KNOWN:-dv/tests/known_failures.list}
+export TEST_WALL_LIMIT=${MUTANT_WALL_LIMIT:-600}
+
+# With a compiler cache only the changed module compiles anew. Paths are
+# taken relative to each copy, so that the copies share cache entries.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=${OBJCACHE:-ccache}
+fi
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+# Copy of the repository without build output or history
+make_copy() {
+  local dest=$1
+  rm -rf "$dest"
+  mkdir -p "$dest"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dest" -xf -
+}
+
+# Bench of a unit: its own, if it has one with a test list, else the top
+bench_of() {
+  if [ -f "dv/unit/$1/tb.f" ] && [ -s "dv/unit/$1/tests.list" ]; then echo "$1"; else echo top; fi
+}
+
+# Build a bench inside a copy; 0 when it built
+build_bench() {
+  local dir=$1 bench=$2 top list
+  if [ "$bench" = top ]; then
+    top=bya_tb
+    list=dv/tb/bya_tb.f
+  else
+    top=bya_${bench}_tb
+    list=dv/unit/$bench/tb.f
+  fi
+  mkdir -p "$dir/obj"
+  # shellcheck disable=SC2086
+  (cd "$dir" && CCACHE_BASEDIR=$dir $verilator $build_flags --Mdir obj/$top -o V$top --top-module $top \
+    -f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f $list) > "$dir/build.log" 2>&1
+}
+
+# Run a test list inside a copy; prints the runner's lines
+run_bench() {
+  local dir=$1 bench=$2 list=$3 top
+  if [ "$bench" = top ]; then top=bya_tb; else top=bya_${bench}_tb; fi
+  (cd "$dir" && dv/scripts/run_tests.sh "mutant-$bench" "$list" "$known" logs "$jobs" \
+    "obj/$top/V$top +TEST={test} +SEED={seed} $run_flags")
+}
+
+list_of() {
+  if [ "$1" = top ]; then echo dv/tests/top_tests.list; else echo "dv/unit/$1/tests.list"; fi
+}
+
+# ============================================================================
+# Baseline of a bench
+# ============================================================================
+# Tests that fail on an unchanged copy are not taken as kills
+if [ "$id" = base ]; then
+  dir=$build/mutants/base_$bench_arg
+  make_copy "$dir"
+  build_bench "$dir" "$bench_arg" || { tail -20 "$dir/build.log"; echo "run.sh: base $bench_arg does not build"; exit 1; }
+  run_bench "$dir" "$bench_arg" "$(list_of "$bench_arg")" > "$dir/run.txt"
+  grep -E "^mutant-$bench_arg FAIL " "$dir/run.txt" | awk '{print $3 " " $5}' > "$dir/failed.txt"
+  echo "run.sh: baseline $(tail -1 "$dir/run.txt")"
+  rm -rf "$dir/obj"
+  exit 0
+fi
+
+# ============================================================================
+# One mutant
+# ============================================================================
+[ -f "$table" ] || { echo "run.sh: no table $table" >&2; exit 1; }
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "$row" ] || { echo "run.sh: no row $id in $table" >&2; exit 1; }
+IFS=$'\t' read -r _ unit _ file line old new test _ <<< "$row"
+
+# Record a result, or move the row to removed.tsv when it does not build or
+# its line is gone
+set_result() {
+  local result=$1 caught=$2 tmp
+  tmp=$(mktemp)
+  awk -F'\t' -v OFS='\t' -v id="$id" -v r="$result" -v t="$caught" \
+    '$1 == id {$8 = t; $9 = r} {print}' "$table" > "$tmp" && cat "$tmp" > "$table"
+  rm -f "$tmp"
+}
+remove_row() {
+  local reason=$1 removed tmp
+  removed=$(dirname "$table")/removed.tsv
+  [ -f "$removed" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\treason\n' > "$removed"
+  awk -F'\t' -v OFS='\t' -v id="$id" -v why="$reason" '$1 == id {$8 = why; NF = 8; print}' \
+    "$table" >> "$removed"
+  tmp=$(mktemp)
+  awk -F'\t' -v id="$id" '$1 != id' "$table" > "$tmp" && cat "$tmp" > "$table"
+  rm -f "$tmp"
+}
+
+# Find the line: at its number, else the one match nearest to it
+[ -f "$file" ] || { remove_row "file gone"; echo "$id gone: $file"; exit 0; }
+at=$(awk -v old="$old" -v n="$line" '
+  { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+  text == old { d = FNR - n; if (d < 0) d = -d; if (best == "" || d < dist) { best = FNR; dist = d } }
+  END { print best }' "$file")
+if [ -z "$at" ]; then
+  remove_row "line gone"
+  echo "$id gone: $file:$line no longer holds the line"
+  exit 0
+fi
+
+# Apply to a copy
+dir=$build/mutants/$id
+make_copy "$dir"
+NEW_TEXT=$new awk -v n="$at" 'FNR == n { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"]; next } { print }' \
+  "$root/$file" > "$dir/$file"
+if cmp -s "$root/$file" "$dir/$file"; then
+  echo "run.sh: $id changed nothing in $file" >&2
+  exit 1
+fi
+diff "$root/$file" "$dir/$file" > "$dir/mutant.diff"
+
+bench=$(bench_of "$unit")
+if [ -n "$test" ]; then
+  bench=${test%%:*}
+fi
+# Baseline of the bench, once per build folder
+base=$build/mutants/base_$bench/failed.txt
+if [ ! -f "$base" ]; then
+  "$root/dv/mutants/run.sh" base "$bench" --build "$build" || exit 1
+fi
+
+if ! build_bench "$dir" "$bench"; then
+  remove_row "no build"
+  echo "$id no-build ($bench), see $dir/build.log"
+  exit 0
+fi
+
+# Tests: the one that caught it before, else the bench's list
+if [ -n "$test" ]; then
+  rest=${test#*:}
+  printf '%s %s\n' "${rest%%:*}" "${rest#*:}" > "$dir/tests.list"
+  list=tests.list
+else
+  list=$(list_of "$bench")
+fi
+run_bench "$dir" "$bench" "$list" > "$dir/run.txt"
+rm -rf "$dir/obj"
+
+# Verdict: a failed test kills, a wall-clock time-out decides nothing
+caught=""
+timed_out=0
+while read -r _ verdict name _ seed rest; do
+  [ "$verdict" = FAIL ] || continue
+  grep -q -x "$name $seed" "$base" && continue
+  if [[ $rest == "(rc 124,"* ]]; then
+    timed_out=1
+    continue
+  fi
+  caught="$bench:$name:$seed"
+  break
+done < <(grep -E "^mutant-$bench (FAIL|PASS) " "$dir/run.txt")
+
+if ! grep -q -E "^mutant-$bench: [0-9]+ passed, [0-9]+ failed$" "$dir/run.txt"; then
+  echo "run.sh: $id: the test run did not finish, see $dir/run.txt" >&2
+  exit 1
+fi
+if [ -n "$caught" ]; then
+  set_result killed "$caught"
+  echo "$id killed by $caught"
+elif [ $timed_out = 1 ]; then
+  set_result timeout "$test"
+  echo "$id timeout (wall clock; neither kill nor pass)"
+else
+  set_result survived "$test"
+  echo "$id survived ($bench, $(tail -1 "$dir/run.txt"))"
+fi

@@ -1,0 +1,43 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for the lockstep checker on ASAP7
+# ============================================================================
+
+PROJECT_ROOT          := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM        = asap7
+export DESIGN_NAME     = bya_dcls
+export DESIGN_NICKNAME = bya_dcls
+
+export VERILOG_FILES   = $(addprefix $(PROJECT_ROOT)/, \
+                           $(shell grep -v -E '^[[:space:]]*(\#|//|$$)' $(PROJECT_ROOT)/rtl/bya_dcls.f))
+export SDC_FILE        = $(PROJECT_ROOT)/syn/bya_dcls.sdc
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# Slow (SS) and fast (FF) RVT corners, each timed for setup and hold
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Replay log RAM
+# ----------------------------------------------------------------------------
+# The macro has timing views but no layout, so the GDS merge must accept it
+# empty.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60

@@ -1,0 +1,31 @@
+# ============================================================================
+# bya_replay_log.sby : replay log proofs at four entries
+# ============================================================================
+
+[tasks]
+replay prove pdr
+replay_bmc3 bmc
+reach cover
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 14
+cover: mode cover
+cover: depth 30
+
+[engines]
+pdr: abc pdr
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang --top bya_replay_log_fv bya_pkg.sv bya_ram_sp.sv bya_replay_log.sv bya_replay_log_fv.sv
+prep -top bya_replay_log_fv
+setundef -undriven -anyseq
+
+[files]
+../../rtl/bya_pkg.sv
+../../rtl/bya_ram_sp.sv
+../../rtl/bya_replay_log.sv
+bya_replay_log_fv.sv

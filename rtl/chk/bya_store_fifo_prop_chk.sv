@@ -1,0 +1,261 @@
+// ============================================================================
+// bya_store_fifo_prop_chk.sv : proven store FIFO properties as SVA
+// ============================================================================
+
+module bya_store_fifo_prop_chk
+  import bya_pkg::*;
+#(
+    parameter int unsigned DEPTH       = STORE_FIFO_DEPTH,
+    parameter int unsigned DRAIN_BOUND = 8
+) (
+    // The checker reads only some fields of the port structs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input bya_commit_beat_t              pri_mem_commit_i,
+    input bya_data_req_t                 pri_mem_data_req_i,
+    input bya_core_in_t                  pri_mem_core_in_i,
+    input bya_epoch_id_t                 sync_mem_epoch_q_i,
+    input bya_epoch_event_t              sig_mem_confirm_q_i,
+    input bya_rollback_t                 rcv_mem_ctl_q_i,
+    input bya_core_in_t                  mem_stg_bundle_d_o,
+    input logic                          axi_awvalid_o,
+    input logic                          axi_awready_i,
+    input logic             [ADDR_W-1:0] axi_awaddr_o,
+    input logic             [       2:0] axi_awprot_o,
+    input logic             [       7:0] axi_awlen_o,
+    input logic             [       1:0] axi_awburst_o,
+    input logic                          axi_wvalid_o,
+    input logic                          axi_wready_i,
+    input logic             [DATA_W-1:0] axi_wdata_o,
+    input logic             [STRB_W-1:0] axi_wstrb_o,
+    input logic                          axi_wlast_o,
+    input logic                          axi_bvalid_i,
+    input logic                          axi_bready_o
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned QUEUE = DEPTH + 1;
+  localparam int unsigned QIDX_W = $clog2(QUEUE + 1);
+  localparam int unsigned BOUND_W = $clog2(DRAIN_BOUND + 1);
+
+  typedef struct packed {
+    logic [ADDR_W-3:0] word;
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    bya_epoch_id_t     epoch;
+    logic              confirmed;
+  } shadow_t;
+
+  // ==========================================================================
+  // Shadow of committed stores, oldest first, until their write response
+  // ==========================================================================
+  shadow_t              shadow_q     [QUEUE];
+  logic    [QIDX_W-1:0] shadow_n_q;
+  logic    [QIDX_W-1:0] aw_ptr_q;
+  logic    [QIDX_W-1:0] w_ptr_q;
+  logic                 store_commit;
+  logic                 aw_fire;
+  logic                 w_fire;
+  logic                 b_fire;
+  logic                 flush;
+
+  assign store_commit = pri_mem_commit_i.valid && pri_mem_commit_i.last
+                      && pri_mem_commit_i.mem_valid && pri_mem_commit_i.mem_write;
+  assign aw_fire = axi_awvalid_o && axi_awready_i;
+  assign w_fire = axi_wvalid_o && axi_wready_i;
+  assign b_fire = axi_bvalid_i && axi_bready_o;
+  assign flush = rcv_mem_ctl_q_i.flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_n_q <= '0;
+      aw_ptr_q   <= '0;
+      w_ptr_q    <= '0;
+    end else begin
+      automatic shadow_t              next   [QUEUE];
+      automatic logic    [QIDX_W-1:0] count;
+      automatic logic    [QIDX_W-1:0] aw_ptr;
+      automatic logic    [QIDX_W-1:0] w_ptr;
+      next   = shadow_q;
+      count  = shadow_n_q;
+      aw_ptr = aw_ptr_q;
+      w_ptr  = w_ptr_q;
+
+      if (aw_fire) aw_ptr = aw_ptr + 1'b1;
+      if (w_fire) w_ptr = w_ptr + 1'b1;
+
+      if (sig_mem_confirm_q_i.valid) begin
+        for (int i = 0; i < QUEUE; i++) begin
+          if (QIDX_W'(i) < count && next[i].epoch == sig_mem_confirm_q_i.epoch) begin
+            next[i].confirmed = 1'b1;
+          end
+        end
+      end
+
+      if (store_commit && count != QIDX_W'(QUEUE)) begin
+        next[count].word      = pri_mem_commit_i.mem_addr[ADDR_W-1:2];
+        next[count].data      = pri_mem_commit_i.mem_wdata;
+        next[count].strb      = pri_mem_commit_i.mem_wstrb;
+        next[count].epoch     = sync_mem_epoch_q_i;
+        next[count].confirmed = 1'b0;
+        count                 = count + 1'b1;
+      end
+
+      if (b_fire && count != '0) begin
+        for (int i = 0; i < QUEUE - 1; i++) next[i] = next[i+1];
+        count  = count - 1'b1;
+        aw_ptr = aw_ptr - 1'b1;
+        w_ptr  = w_ptr - 1'b1;
+      end
+
+      if (flush) begin
+        for (int i = QUEUE - 1; i >= 0; i--) begin
+          if (QIDX_W'(i) < count && !next[i].confirmed) count = QIDX_W'(i);
+        end
+      end
+
+      shadow_q   <= next;
+      shadow_n_q <= count;
+      aw_ptr_q   <= aw_ptr;
+      w_ptr_q    <= w_ptr;
+    end
+  end
+
+  // ==========================================================================
+  // Loads: bytes held in the shadow at the request, then the response
+  // ==========================================================================
+  logic              load_fire;
+  logic              rsp_fire;
+  logic              load_q;
+  logic              pending_q;
+  logic [DATA_W-1:0] fwd_data_q;
+  logic [DATA_W-1:0] fwd_mask_q;
+  logic [DATA_W-1:0] fwd_data;
+  logic [DATA_W-1:0] fwd_mask;
+
+  assign load_fire = pri_mem_data_req_i.valid && pri_mem_core_in_i.data_ready;
+  assign rsp_fire  = mem_stg_bundle_d_o.data_rsp_valid;
+
+  always_comb begin
+    fwd_data = '0;
+    fwd_mask = '0;
+    for (int i = 0; i < QUEUE; i++) begin
+      if (QIDX_W'(i) < shadow_n_q && shadow_q[i].word == pri_mem_data_req_i.addr[ADDR_W-1:2]) begin
+        for (int b = 0; b < STRB_W; b++) begin
+          if (shadow_q[i].strb[b]) begin
+            fwd_data[8*b+:8] = shadow_q[i].data[8*b+:8];
+            fwd_mask[8*b+:8] = 8'hFF;
+          end
+        end
+      end
+    end
+  end
+
+  // The answer may come in the handshake cycle, seen by the core one cycle on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      load_q    <= 1'b0;
+    end else if (flush) begin
+      pending_q <= 1'b0;
+    end else if (load_fire) begin
+      pending_q  <= !rsp_fire;
+      load_q     <= !pri_mem_data_req_i.write;
+      fwd_data_q <= fwd_data;
+      fwd_mask_q <= fwd_mask;
+    end else if (rsp_fire) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  logic              open_load;
+  logic [DATA_W-1:0] open_data;
+  logic [DATA_W-1:0] open_mask;
+
+  assign open_load = load_fire ? !pri_mem_data_req_i.write : load_q;
+  assign open_data = load_fire ? fwd_data : fwd_data_q;
+  assign open_mask = load_fire ? fwd_mask : fwd_mask_q;
+
+  // ==========================================================================
+  // Drain progress
+  // ==========================================================================
+  logic               drain_due;
+  logic [BOUND_W-1:0] wait_q;
+
+  assign drain_due = aw_ptr_q < shadow_n_q && shadow_q[aw_ptr_q].confirmed
+                   && axi_awready_i && axi_wready_i && !rcv_mem_ctl_q_i.safe_state;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wait_q <= '0;
+    else if (!drain_due || aw_fire) wait_q <= '0;
+    else if (wait_q != BOUND_W'(DRAIN_BOUND)) wait_q <= wait_q + 1'b1;
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  a_aw_confirmed_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_fire |-> aw_ptr_q < shadow_n_q && shadow_q[aw_ptr_q].confirmed
+                               && axi_awaddr_o[ADDR_W-1:2] == shadow_q[aw_ptr_q].word);
+
+  a_w_confirmed_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_fire |-> w_ptr_q < shadow_n_q && shadow_q[w_ptr_q].confirmed
+                              && axi_wstrb_o == shadow_q[w_ptr_q].strb
+                              && ((axi_wdata_o ^ shadow_q[w_ptr_q].data)
+                                  & {{8{axi_wstrb_o[3]}}, {8{axi_wstrb_o[2]}},
+                                     {8{axi_wstrb_o[1]}}, {8{axi_wstrb_o[0]}}}) == '0);
+
+  a_aw_single_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_awvalid_o |-> axi_awlen_o == '0 && axi_awburst_o == 2'b01
+                                     && axi_awprot_o == '0);
+
+  a_w_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wvalid_o |-> axi_wlast_o);
+
+  a_store_entries_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(shadow_n_q) <= DEPTH);
+
+  a_drain_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q != BOUND_W'(DRAIN_BOUND));
+
+  a_response_has_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_fire && !flush |-> pending_q || load_fire);
+
+  a_forwarded_bytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_fire && !flush && (pending_q || load_fire) && open_load
+                   && !mem_stg_bundle_d_o.data_rsp_err
+                   |-> ((mem_stg_bundle_d_o.data_rsp_data ^ open_data) & open_mask) == '0);
+
+endmodule
+
+bind bya_store_fifo bya_store_fifo_prop_chk #(
+    .DEPTH(DEPTH)
+) u_store_fifo_prop_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .pri_mem_commit_i   (pri_mem_commit_i),
+    .pri_mem_data_req_i (pri_mem_data_req_i),
+    .pri_mem_core_in_i  (pri_mem_core_in_i),
+    .sync_mem_epoch_q_i (sync_mem_epoch_q_i),
+    .sig_mem_confirm_q_i(sig_mem_confirm_q_i),
+    .rcv_mem_ctl_q_i    (rcv_mem_ctl_q_i),
+    .mem_stg_bundle_d_o (mem_stg_bundle_d_o),
+    .axi_awvalid_o      (axi_awvalid_o),
+    .axi_awready_i      (axi_awready_i),
+    .axi_awaddr_o       (axi_awaddr_o),
+    .axi_awprot_o       (axi_awprot_o),
+    .axi_awlen_o        (axi_awlen_o),
+    .axi_awburst_o      (axi_awburst_o),
+    .axi_wvalid_o       (axi_wvalid_o),
+    .axi_wready_i       (axi_wready_i),
+    .axi_wdata_o        (axi_wdata_o),
+    .axi_wstrb_o        (axi_wstrb_o),
+    .axi_wlast_o        (axi_wlast_o),
+    .axi_bvalid_i       (axi_bvalid_i),
+    .axi_bready_o       (axi_bready_o)
+);

@@ -357,11 +357,17 @@ gives the same map.
    0x0A4   WERR_ADDR          RO   0              Address of the first failed write
    0x0C0   CYCLES_LO          RO   0              Cycles since reset, low word
    0x0C4   CYCLES_HI          RO   0              High word
-   0x0C8   STALL_CYCLES       RO   0              Cycles in which the block stalled the primary
+   0x0C8   STALL_CYCLES       RO   0              Cycles with the primary's halt high or one of its
+                                                  data requests held by the block (note below)
    0x0CC   CONFIRMED_EPOCHS   RO   0              Confirmed epochs
    0x0D0   ROLLBACKS          RO   0              Rollbacks started
    0x0D4   ECC_CORRECTED      RO   0              Image words corrected during restores
    ======= ================== ==== ============== =========================================================
+
+A data request is held by the block while a store waits for a FIFO slot, or
+while a device-class load waits for older device-class stores, for log space
+or for the checker's matching request. Waits on the AXI bus itself are not
+counted.
 
 A region mask must be a contiguous run of ones from bit 31 and the base must
 have no bit set outside the mask. Other values are refused.

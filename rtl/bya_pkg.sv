@@ -249,6 +249,7 @@ package bya_pkg;
   // ==========================================================================
   // Memory path toward the sync controller and registers
   typedef struct packed {
+    logic                        request_held;
     logic                        store_wait;
     logic                        devload_wait_unconf;
     logic                        devload_wait_log;

@@ -131,12 +131,18 @@ module bya_store_fifo
   logic          request_read;
   logic          fetch_accept;
   logic          request_device;
+  logic          accept_store;
+  logic          accept_load;
+  logic          accept_device;
 
   assign fetch_accept = pri_mem_fetch_req_i.valid && pri_mem_core_in_i.fetch_ready && intake_open;
   assign data_accept  = pri_mem_data_req_i.valid && pri_mem_core_in_i.data_ready && intake_open &&
                         request_idle;
 
   assign request_device = device_class(pri_mem_data_req_i.addr, cfg_i);
+  assign accept_store = data_accept && pri_mem_data_req_i.write;
+  assign accept_load = data_accept && !pri_mem_data_req_i.write && !request_device;
+  assign accept_device = data_accept && !pri_mem_data_req_i.write && request_device;
 
   always_ff @(posedge clk_i) begin
     if (data_accept) begin
@@ -153,17 +159,23 @@ module bya_store_fifo
   // commit beat of the same store, so a commit always finds room. A store beat
   // without a reservation breaks the port rules and is dropped rather than
   // written over a live entry.
+  // A store that finds a slot is answered in its accept cycle. The decision
+  // uses flops only, because the answer goes straight to the input register.
   logic           reserved_q;
   logic [PTR_W:0] entry_count;
   logic           entry_full;
   logic           can_reserve;
+  logic           store_now;
+  logic           store_held;
   logic           store_rsp;
   logic           store_push;
   logic           store_commit;
   logic           push_device;
 
   assign can_reserve = reserved_q || !entry_full;
-  assign store_rsp = request_store && can_reserve && !flush;
+  assign store_now = accept_store && can_reserve;
+  assign store_held = (accept_store || request_store) && !can_reserve && !flush;
+  assign store_rsp = (request_store && can_reserve && !flush) || store_now;
   assign store_commit = pri_mem_commit_i.valid && pri_mem_commit_i.last &&
                         pri_mem_commit_i.mem_valid && pri_mem_commit_i.mem_write;
   assign store_push = store_commit && reserved_q && !flush;
@@ -227,8 +239,14 @@ module bya_store_fifo
   logic [WORD_W-1:0] lookup_word;
   logic [STRB_W-1:0] fwd_mask_q;
   logic [DATA_W-1:0] fwd_data_q;
+  logic [ADDR_W-1:0] read_addr;
+  logic [SIZE_W-1:0] read_size;
 
-  assign lookup_word = request_q.addr[ADDR_W-1:2];
+  // A load is searched in its accept cycle, so a store committed one cycle
+  // earlier must already sit in its entry, which the commit edge guarantees.
+  assign read_addr   = request_idle ? pri_mem_data_req_i.addr : request_q.addr;
+  assign read_size   = request_idle ? pri_mem_data_req_i.size : request_q.size;
+  assign lookup_word = read_addr[ADDR_W-1:2];
 
   bya_store_fifo_fwd #(
       .DEPTH(DEPTH)
@@ -260,7 +278,9 @@ module bya_store_fifo
   logic [TIMER_W-1:0] devreq_timer_q;
   logic [TIMER_W-1:0] devreq_limit;
   logic               devreq_fault;
+  logic               device_clear;
   logic               device_ready;
+  logic               device_held;
   logic               replay_request;
 
   assign replay = log_mem_replay_q_i;
@@ -290,10 +310,13 @@ module bya_store_fifo
     end
   end
 
-  // The match is registered first, which keeps the address compares off the
-  // read issue path at the cost of one cycle per device load
-  assign device_ready = request_device_state && !replay && !device_pending_q && !log_mem_full_q_i &&
-                        !devreq_fault_q && checker_ok_q;
+  // The checker's match in this cycle may issue the read at once. This puts
+  // one index and address compare in front of the read issue, and nothing else.
+  assign device_clear   = request_device_state && !replay && !device_pending_q &&
+                          !log_mem_full_q_i && !devreq_fault_q;
+  assign device_ready = device_clear && (checker_ok_q || checker_match);
+  assign device_held    = !flush && (accept_device ||
+                                     (request_device_state && !replay && !device_ready));
   assign replay_request = request_device_state && replay && !flush;
 
   // ==========================================================================
@@ -311,8 +334,8 @@ module bya_store_fifo
   logic [DATA_W-1:0] read_data;
   logic [DATA_W-1:0] load_data;
 
-  assign data_read = !flush && (request_load || device_ready);
-  assign lookup    = data_grant && request_load;
+  assign data_read = !flush && (request_load || device_ready || accept_load);
+  assign lookup    = data_grant && !request_device_state;
 
   bya_store_fifo_read u_read (
       .clk_i              (clk_i),
@@ -324,8 +347,8 @@ module bya_store_fifo
       .fetch_addr_i       (pri_mem_fetch_req_i.addr),
       .data_read_i        (data_read),
       .data_device_i      (request_device_state),
-      .data_addr_i        (request_q.addr),
-      .data_size_i        (request_q.size),
+      .data_addr_i        (read_addr),
+      .data_size_i        (read_size),
       .data_grant_o       (data_grant),
       .fetch_credit_d_o   (fetch_credit_d),
       .fetch_pending_o    (fetch_pending),
@@ -401,11 +424,9 @@ module bya_store_fifo
     request_state_d = request_state_q;
     unique case (request_state_q)
       REQ_IDLE: begin
-        if (data_accept) begin
-          if (pri_mem_data_req_i.write) request_state_d = REQ_STORE;
-          else if (request_device) request_state_d = REQ_DEVICE;
-          else request_state_d = REQ_LOAD;
-        end
+        if (accept_store && !can_reserve) request_state_d = REQ_STORE;
+        else if (accept_device) request_state_d = REQ_DEVICE;
+        else if (accept_load) request_state_d = data_grant ? REQ_READ : REQ_LOAD;
       end
       REQ_STORE:  if (store_rsp) request_state_d = REQ_IDLE;
       REQ_LOAD:   if (data_grant) request_state_d = REQ_READ;
@@ -503,6 +524,7 @@ module bya_store_fifo
       mem_sync_status_q_o <= '0;
       mem_rcv_fault_q_o   <= '0;
     end else begin
+      mem_sync_status_q_o.request_held <= store_held || device_held;
       mem_sync_status_q_o.store_wait <= request_store && !can_reserve;
       mem_sync_status_q_o.devload_wait_unconf <= request_device_state && !replay &&
                                                  device_unconfirmed_q;

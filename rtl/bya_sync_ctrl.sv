@@ -499,8 +499,7 @@ module bya_sync_ctrl
     end
   end
 
-  assign sync_rcv_stall_q_o = pri_sync_core_in_i.halt | mem_sync_status_q_i.store_wait |
-      mem_sync_status_q_i.devload_wait_unconf | mem_sync_status_q_i.devload_wait_log;
+  assign sync_rcv_stall_q_o = pri_sync_core_in_i.halt | mem_sync_status_q_i.request_held;
 
   // ==========================================================================
   // Unused inputs

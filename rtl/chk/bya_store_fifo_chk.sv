@@ -60,6 +60,15 @@ module bya_store_fifo_chk
     input logic                                                            reserved_q,
     input logic                                                            store_commit,
     input logic                                                            store_rsp,
+    input logic                                                            store_now,
+    input logic                                                            store_held,
+    input logic                                                            accept_store,
+    input logic                                                            accept_load,
+    input logic                                                            accept_device,
+    input logic                                                            data_grant,
+    input logic                                                            device_held,
+    input logic                                                            device_clear,
+    input logic                                                            checker_match,
     input logic                                                            drain_issue,
     input logic                                                            lookup,
     input logic               [                    WORD_W-1:0]             lookup_word,
@@ -257,7 +266,7 @@ module bya_store_fifo_chk
 
   a_rsp_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_stg_bundle_d_o.data_rsp_valid |-> !request_idle);
+      mem_stg_bundle_d_o.data_rsp_valid |-> !request_idle || store_now);
 
   a_rsp_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
@@ -286,6 +295,47 @@ module bya_store_fifo_chk
   ))'(READ_OUTSTANDING));
 
   // ==========================================================================
+  // Request latency
+  // ==========================================================================
+  logic ar_free;
+
+  assign ar_free = (!axi_arvalid_o || axi_arready_i) &&
+      read_count_q < (RQ_PTR_W + 1)'(READ_OUTSTANDING) && !safe_state;
+
+  // A store with a slot is answered in its accept cycle
+  a_store_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept_store && (reserved_q || entry_count < (PTR_W + 1)'(DEPTH)) |->
+      store_rsp && mem_stg_bundle_d_o.data_rsp_valid);
+
+  // A normal load is searched and issued in its accept cycle unless AR is busy
+  a_load_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept_load && ar_free |-> data_grant && lookup);
+
+  // A device load leaves in the cycle its last condition is met
+  a_device_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      device_clear && (checker_ok_q || checker_match) && ar_free && !flush |->
+      mem_log_alloc_d_o.valid);
+
+  // Held status follows every wait that is not on the bus
+  a_held_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (store_held || device_held) |=> mem_sync_status_q_o.request_held);
+
+  a_held_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_sync_status_q_o.request_held |-> $past(
+      accept_store || accept_device || request_store || request_device
+  ));
+
+  a_held_not_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      store_held || device_held |-> !mem_stg_bundle_d_o.data_rsp_valid &&
+      !mem_log_alloc_d_o.valid);
+
+  // ==========================================================================
   // Drain order
   // ==========================================================================
   logic [WORD_W-1:0] drain_word;
@@ -306,7 +356,8 @@ module bya_store_fifo_chk
       mem_log_alloc_d_o.valid |-> request_device && !device_pending_q && !log_mem_full_q_i);
 
   a_devread_checked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_log_alloc_d_o.valid |-> checker_ok_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_log_alloc_d_o.valid |-> checker_ok_q || checker_match);
 
   a_devread_on_ar :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -380,6 +431,15 @@ bind bya_store_fifo bya_store_fifo_chk #(
     .reserved_q            (reserved_q),
     .store_commit          (store_commit),
     .store_rsp             (store_rsp),
+    .store_now             (store_now),
+    .store_held            (store_held),
+    .accept_store          (accept_store),
+    .accept_load           (accept_load),
+    .accept_device         (accept_device),
+    .data_grant            (data_grant),
+    .device_held           (device_held),
+    .device_clear          (device_clear),
+    .checker_match         (checker_match),
     .drain_issue           (drain_issue),
     .lookup                (lookup),
     .lookup_word           (lookup_word),

@@ -422,6 +422,61 @@ module bya_store_fifo_tb
   end
 
   // ==========================================================================
+  // Request latency monitor
+  // ==========================================================================
+  // Cycles from a data request's accept cycle to its response at the core's
+  // input register, and to the first cycle of its read on AR
+  longint             monitor_cycle;
+  longint             accept_cycle;
+  longint             checker_cycle;
+  logic        [31:0] request_addr;
+  bit                 rsp_open;
+  bit                 ar_open;
+  bit                 checker_open;
+  longint             rsp_latency;
+  longint             ar_latency;
+  longint             ar_after_checker;
+  int unsigned        held_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      monitor_cycle = 0;
+      rsp_open      = 0;
+      ar_open       = 0;
+      checker_open  = 0;
+      held_cycles   = 0;
+    end else begin
+      monitor_cycle++;
+      if (status.request_held) held_cycles++;
+      if (rsp_open && pri_in_q.data_rsp_valid) begin
+        rsp_latency = monitor_cycle - accept_cycle;
+        rsp_open    = 0;
+      end
+      if (ar_open && arvalid && arprot == 3'b000 && araddr[31:2] == request_addr[31:2]) begin
+        ar_latency       = monitor_cycle - accept_cycle;
+        ar_after_checker = monitor_cycle - checker_cycle;
+        ar_open          = 0;
+      end
+      if (checker_open && chk_data_req.valid && chk_in.data_ready) begin
+        checker_cycle = monitor_cycle;
+        checker_open  = 0;
+      end
+      if (data_req.valid && pri_in_q.data_ready && !ctl_halt_both && !ctl_safe_state &&
+          !ctl_flush) begin
+        accept_cycle     = monitor_cycle;
+        checker_cycle    = monitor_cycle;
+        request_addr     = data_req.addr;
+        rsp_latency      = -1;
+        ar_latency       = -1;
+        ar_after_checker = -1;
+        rsp_open         = 1;
+        ar_open          = !data_req.write;
+        checker_open     = !data_req.write;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Epoch controller
   // ==========================================================================
   // Plays the sync controller and signature unit: closes the open epoch,
@@ -844,6 +899,74 @@ module bya_store_fifo_tb
     drain_and_check();
   endtask
 
+  // Store answer, load issue and device issue at their minimum latency, and
+  // the held status counted against the measured waits
+  task automatic check_latency(string what, longint seen, longint expected);
+    $display("LATENCY %s: %0d cycles (expected %0d)", what, seen, expected);
+    if (seen != expected) fail($sformatf("%s took %0d cycles, expected %0d", what, seen, expected));
+  endtask
+
+  task automatic test_latency();
+    int unsigned held_before;
+    int unsigned delays      [3] = '{1, 8, 32};
+    longint      store_rsp;
+
+    // Store with a free slot, then a dependent load one cycle after its commit
+    held_before = held_cycles;
+    core_store(DATA_BASE + 32'h40, 32'h0102_0304, 4'hF);
+    check_latency("store response", rsp_latency, 1);
+    core_load(DATA_BASE + 32'h40, 2'd2);
+    check_latency("load AR", ar_latency, 1);
+    ticks(3);
+    if (held_cycles != held_before)
+      fail("request_held set for a store and a load that never waited");
+
+    // Device-class loads at several checker delays
+    foreach (delays[i]) begin
+      ticks(STAGGER_DEPTH + 2);
+      cfg.delay = DELAY_W'(delays[i]);
+      ticks(STAGGER_DEPTH + 2);
+      held_before = held_cycles;
+      core_load(DEV_SCRATCH, 2'd2);
+      check_latency($sformatf("device AR after checker request, D=%0d", delays[i]),
+                    ar_after_checker, 1);
+      check_latency($sformatf("device AR after primary request, D=%0d", delays[i]), ar_latency,
+                    longint'(delays[i]) + 1);
+      ticks(3);
+      check_latency($sformatf("device load held, D=%0d", delays[i]), held_cycles - held_before,
+                    longint'(delays[i]));
+      core_load(ACT_STATE, 2'd2);
+      check_latency($sformatf("actuator AR after checker request, D=%0d", delays[i]),
+                    ar_after_checker, 1);
+    end
+    ticks(STAGGER_DEPTH + 2);
+    cfg.delay = CFG_RESET.delay;
+    ticks(STAGGER_DEPTH + 2);
+
+    // Fill the FIFO, then one store more: it is held exactly until it is answered
+    confirm_all();
+    for (int i = 0; i < 200 && status.count != 0; i++) tick();
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      core_store(DATA_BASE + 32'h2000 + 4 * i, i, 4'hF);
+      if (rsp_latency != 1) fail($sformatf("store %0d answered after %0d cycles", i, rsp_latency));
+    end
+    held_before = held_cycles;
+    fork
+      core_store(DATA_BASE + 32'h2000 + 4 * DEPTH, DEPTH, 4'hF);
+      begin
+        for (int i = 0; i < 200 && !saw_store_wait; i++) tick();
+        if (!saw_store_wait) fail("store_wait never asserted");
+        ticks(4);
+        confirm_all();
+      end
+    join
+    store_rsp = rsp_latency;
+    ticks(3);
+    if (store_rsp <= 1) fail("store into a full FIFO answered at once");
+    check_latency("full-FIFO store held", held_cycles - held_before, store_rsp - 1);
+    drain_and_check();
+  endtask
+
   // Full FIFO: the store waits, a forced close and confirm let it drain
   task automatic test_fifo_full();
     bit core_done;
@@ -1160,6 +1283,7 @@ module bya_store_fifo_tb
       "device_order":       test_device_order();
       "actuator_load":      test_actuator_load();
       "fifo_full":          test_fifo_full();
+      "latency":            test_latency();
       "read_error":         test_read_error();
       "write_error":        test_write_error();
       "rollback_epochs":    test_rollback_epochs();

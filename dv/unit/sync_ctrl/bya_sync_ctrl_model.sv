@@ -217,8 +217,7 @@ package bya_sync_ctrl_model_pkg;
       check(out.idle == (closed.size() == 0 && !open_busy), "idle status");
       check(out.oldest == oldest(), $sformatf("oldest %p, expected %p", out.oldest, oldest()));
       check(
-          out.stall == (in.core_halt | in.status.store_wait | in.status.devload_wait_unconf |
-                          in.status.devload_wait_log),
+          out.stall == (in.core_halt | in.status.request_held),
           "stall status");
 
       // Fault report against the conditions seen earlier

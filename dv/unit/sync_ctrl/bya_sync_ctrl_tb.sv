@@ -453,6 +453,7 @@ module bya_sync_ctrl_tb;
       status.store_wait          = cur.kind == K_SWAIT;
       status.devload_wait_unconf = cur.kind == K_DUNC;
       status.devload_wait_log    = cur.kind == K_DLOG;
+      status.request_held        = cur.kind inside {K_SWAIT, K_DUNC, K_DLOG};
       pre_wait--;
       return;
     end

@@ -46,6 +46,7 @@ module bya_seq_core
     int unsigned  at_instr;
     int unsigned  image_index;
     logic [31:0]  mask;
+    int unsigned  min_rewinds;
   } inject_t;
 
   typedef struct {
@@ -100,23 +101,28 @@ module bya_seq_core
 
   function automatic void corrupt_register(int unsigned at_instr, int unsigned image_index,
                                            logic [31:0] xor_mask);
-    injections.push_back('{INJ_REGISTER, at_instr, image_index, xor_mask});
+    injections.push_back('{INJ_REGISTER, at_instr, image_index, xor_mask, 0});
   endfunction
 
   function automatic void corrupt_commit(int unsigned at_instr, logic [31:0] xor_mask);
-    injections.push_back('{INJ_COMMIT, at_instr, 0, xor_mask});
+    injections.push_back('{INJ_COMMIT, at_instr, 0, xor_mask, 0});
   endfunction
 
   function automatic void corrupt_load(int unsigned at_instr, logic [31:0] xor_mask);
-    injections.push_back('{INJ_LOAD, at_instr, 0, xor_mask});
+    injections.push_back('{INJ_LOAD, at_instr, 0, xor_mask, 0});
   endfunction
 
   function automatic void corrupt_request(int unsigned at_instr, logic [31:0] xor_mask);
-    injections.push_back('{INJ_REQUEST, at_instr, 0, xor_mask});
+    injections.push_back('{INJ_REQUEST, at_instr, 0, xor_mask, 0});
   endfunction
 
   function automatic void hang_at(int unsigned at_instr);
-    injections.push_back('{INJ_HANG, at_instr, 0, '0});
+    injections.push_back('{INJ_HANG, at_instr, 0, '0, 0});
+  endfunction
+
+  // Hang that waits for a re-execution after the given number of restores
+  function automatic void hang_at_rerun(int unsigned at_instr, int unsigned rewinds = 1);
+    injections.push_back('{INJ_HANG, at_instr, 0, '0, rewinds});
   endfunction
 
   function automatic int unsigned retired();
@@ -159,7 +165,8 @@ module bya_seq_core
   function automatic bit take_injection(inject_kind_e kind, output logic [31:0] mask,
                                         output int unsigned image_index);
     foreach (injections[i]) begin
-      if (injections[i].kind == kind && injections[i].at_instr == retired_count) begin
+      if (injections[i].kind == kind && injections[i].at_instr == retired_count &&
+          rewind_count >= injections[i].min_rewinds) begin
         mask        = injections[i].mask;
         image_index = injections[i].image_index;
         injections.delete(i);

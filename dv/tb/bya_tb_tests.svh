@@ -885,6 +885,645 @@
   endtask
 
   // ==========================================================================
+  // Second review cases and replay corners
+  // ==========================================================================
+  // Primary device request sent to a wrong address by a transient
+  task test_r2_1_devread_corrupt(int unsigned delay);
+    seq_op_t ops[$];
+    longint fault_cycle;
+    logic [31:0] sensor;
+    logic [31:0] wrong;
+    int unsigned right_reads;
+    int unsigned wrong_reads;
+    bit done;
+    configure(delay, 64);
+    sensor = SENSOR_BASE + 32'h500;
+    wrong  = sensor ^ 32'h10;
+    u_mem.preload_sensor(sensor, 32'h5E45_0521);
+    alu_program(ops, 40);
+    ops.push_back(op_load(31, sensor));
+    ops.push_back(op_alu(10, 32'h1, 31));
+    alu_program(ops, 100);
+    u_seq_pri.corrupt_request(40, 32'h0000_0010);
+    start_program(ops, 1'b0);
+    right_reads = 0;
+    wrong_reads = 0;
+    done        = 1'b0;
+    fork
+      while (!done) begin
+        @(negedge clk);
+        if (axi_arvalid && axi_arready && !axi_arprot[2]) begin
+          if (axi_araddr == sensor) right_reads++;
+          if (axi_araddr == wrong) wrong_reads++;
+        end
+      end
+      begin
+        wait_quiet(40_000);
+        done = 1'b1;
+      end
+    join
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_DEVREQ, fault_cycle);
+    measure_restore(fault_cycle);
+    $display("tb: AXI reads at 0x%08x %0d, at 0x%08x %0d", sensor, right_reads, wrong, wrong_reads);
+    if (wrong_reads != 0 || u_mem.sensor_reads.exists(wrong)) tb_error("the wrong address was read");
+    if (right_reads != 1 || u_mem.sensor_reads[sensor] != 1) begin
+      tb_error($sformatf("sensor read %0d times, expected once", right_reads));
+    end
+    if (u_seq_pri.image_word(31) != 32'h5E45_0521 || u_seq_chk.image_word(31) != 32'h5E45_0521) begin
+      tb_error("device data did not reach both cores");
+    end
+  endtask
+
+  // Checker hangs before a device load and never sends its request
+  task test_r2_1_devreq_missing();
+    seq_op_t ops[$];
+    longint fault_cycle;
+    longint request_cycle;
+    logic [31:0] sensor;
+    int unsigned reads;
+    bit done;
+    configure(8, 64);
+    sensor = SENSOR_BASE + 32'h540;
+    u_mem.preload_sensor(sensor, 32'h5E45_0540);
+    alu_program(ops, 40);
+    ops.push_back(op_load(31, sensor));
+    alu_program(ops, 100);
+    u_seq_chk.hang_at(40);
+    start_program(ops, 1'b0);
+    request_cycle = -1;
+    reads         = 0;
+    done          = 1'b0;
+    fork
+      while (!done) begin
+        @(negedge clk);
+        if (request_cycle < 0 && pri_data_req.valid && !pri_core_in.halt && pri_data_req.addr == sensor) begin
+          request_cycle = longint'(cycle);
+        end
+        if (axi_arvalid && axi_arready && axi_araddr == sensor) reads++;
+      end
+      begin
+        wait_quiet(40_000);
+        done = 1'b1;
+      end
+    join
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_DEVREQ, fault_cycle);
+    measure_restore(fault_cycle);
+    if (request_cycle < 0) begin
+      tb_error("the primary never requested the device load");
+      return;
+    end
+    // Two cycles on top of the window, one to register the request and one
+    // to register the fault
+    measure("devreq_missing_wait", fault_cycle - request_cycle, cfg_delay + DEVREQ_MARGIN + 2);
+    if (fault_cycle - request_cycle < cfg_delay + DEVREQ_MARGIN - 2) begin
+      tb_error($sformatf("DEVREQ %0d cycles after the request, before D + 16",
+                         fault_cycle - request_cycle));
+    end
+    if (reads != 1 || u_mem.sensor_reads[sensor] != 1) tb_error($sformatf("sensor read %0d times", reads));
+    if (u_seq_pri.image_word(31) != 32'h5E45_0540 || u_seq_chk.image_word(31) != 32'h5E45_0540) begin
+      tb_error("device data did not reach both cores");
+    end
+  endtask
+
+  // Two actuator writes, each closing its own epoch, the first one corrupted
+  task test_r2_2_confirm_after_mismatch();
+    seq_op_t ops[$];
+    longint fault_cycle;
+    logic [31:0] addr_a;
+    logic [31:0] addr_b;
+    logic [31:0] data_a;
+    logic [31:0] data_b;
+    logic [31:0] mask;
+    longint a_commits[$];
+    longint b_commits[$];
+    int unsigned rerun_actuator;
+    longint a_writes[$];
+    longint b_writes[$];
+    int unsigned bad_data;
+    bit done;
+    configure(8, 64);
+    addr_a = ACTUATOR_BASE + 32'h40;
+    addr_b = ACTUATOR_BASE + 32'h44;
+    data_a = 32'hA5A5_0001;
+    data_b = 32'hB5B5_0002;
+    mask   = 32'h0000_0F00;
+    alu_program(ops, 20);
+    ops.push_back(op_store(addr_a, data_a, 4'hF));
+    ops.push_back(op_store(addr_b, data_b, 4'hF));
+    alu_program(ops, 60);
+    u_seq_pri.corrupt_commit(20, mask);
+    start_program(ops, 1'b0);
+    bad_data       = 0;
+    rerun_actuator = 0;
+    done           = 1'b0;
+    fork
+      while (!done) begin
+        @(negedge clk);
+        if (pri_commit.valid && pri_commit.last && pri_commit.mem_valid && pri_commit.mem_write &&
+            pri_commit.mem_addr == addr_a) a_commits.push_back(longint'(cycle));
+        if (pri_commit.valid && pri_commit.last && pri_commit.mem_valid && pri_commit.mem_write &&
+            pri_commit.mem_addr == addr_b) b_commits.push_back(longint'(cycle));
+        if (pri_commit.valid && pri_commit.last && pri_commit.mem_valid && pri_commit.mem_write &&
+            restore_count != 0 && !pri_restore.active) rerun_actuator++;
+        if (axi_awvalid && axi_awready) begin
+          if (axi_awaddr == addr_a) a_writes.push_back(longint'(cycle));
+          if (axi_awaddr == addr_b) b_writes.push_back(longint'(cycle));
+        end
+        if (axi_wvalid && axi_wready && axi_wdata == (data_a ^ mask)) bad_data++;
+      end
+      begin
+        wait_quiet(40_000);
+        done = 1'b1;
+      end
+    join
+
+    // The reference model also counts the actuator stores of the discarded run
+    // toward its lower bound of epochs, so the bound takes the re-run's count.
+    u_ref.actuator_stores = rerun_actuator;
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_MISMATCH, fault_cycle);
+    measure_restore(fault_cycle);
+    foreach (a_commits[i]) $display("tb: store A committed at %0d", a_commits[i]);
+    foreach (b_commits[i]) $display("tb: store B committed at %0d", b_commits[i]);
+    foreach (a_writes[i]) $display("tb: store A on AW at %0d", a_writes[i]);
+    foreach (b_writes[i]) $display("tb: store B on AW at %0d", b_writes[i]);
+    if (bad_data != 0) tb_error("the corrupted data of store A reached W");
+    if (a_commits.size() != 2) begin
+      tb_error($sformatf("store A committed %0d times, expected a run and a re-execution",
+                         a_commits.size()));
+    end
+    if (a_writes.size() != 1 || b_writes.size() != 1) begin
+      tb_error($sformatf("A written %0d times and B %0d times, expected once each", a_writes.size(),
+                         b_writes.size()));
+    end else begin
+      if (a_writes[0] >= b_writes[0]) tb_error("B reached AXI before A");
+      if (a_commits.size() == 2 && b_writes[0] <= a_commits[1]) begin
+        tb_error("B was released before the re-execution of A");
+      end
+    end
+    if (u_mem.device_writes.size() != 2) begin
+      tb_error($sformatf("%0d writes at the actuator, expected 2", u_mem.device_writes.size()));
+    end else begin
+      if (u_mem.device_writes[0].addr != addr_a || u_mem.device_writes[0].data != data_a ||
+          u_mem.device_writes[1].addr != addr_b || u_mem.device_writes[1].data != data_b) begin
+        tb_error($sformatf("actuator saw 0x%08x/0x%08x then 0x%08x/0x%08x",
+                           u_mem.device_writes[0].addr, u_mem.device_writes[0].data,
+                           u_mem.device_writes[1].addr, u_mem.device_writes[1].data));
+      end
+    end
+  endtask
+
+  // Primary hangs on its way out of WFI while the checker wakes
+  task test_r2_3_wfi_no_wake(int unsigned delay, int unsigned interval);
+    seq_op_t ops[$];
+    longint fault_cycle;
+    longint wake_cycle;
+    longint checker_cycle;
+    logic [31:0] status;
+    int unsigned wfi_retired;
+    configure(delay, interval);
+    ops.push_back(op_irq_enable());
+    alu_program(ops, 30);
+    wfi_retired = ops.size() + 1;
+    ops.push_back(op_wfi());
+    alu_program(ops, 60);
+    u_seq_pri.hang_at(wfi_retired);
+    u_ref.checker_may_lead = 1'b1;
+    start_program(ops, 1'b0);
+    while (!(u_seq_pri.idle_after_wfi() && pri_retired() == wfi_retired)) @(posedge clk);
+
+    // Every epoch confirmed and both cores idle before the wake
+    wait_cycles(3 * cfg_interval + cfg_delay + 40);
+    apb_read(REG_STATUS, status);
+    if (status[9:8] != 0) tb_error($sformatf("%0d epochs unconfirmed at the wake", status[9:8]));
+    if (chk_retired() != wfi_retired || !u_seq_chk.idle_after_wfi()) tb_error("checker not idle in WFI");
+    raise_irq(3'b100);
+    wake_cycle    = longint'(cycle);
+    checker_cycle = -1;
+    fork
+      while (checker_cycle < 0 && longint'(cycle) - wake_cycle < 2000) begin
+        @(negedge clk);
+        if (chk_commit.valid) checker_cycle = longint'(cycle);
+      end
+      wait_quiet(40_000);
+    join
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_CHECKER_AHEAD, fault_cycle);
+    if (checker_cycle < 0) begin
+      tb_error("the checker never committed after the WFI");
+      return;
+    end
+    measure($sformatf("wfi_no_wake_d%0d_i%0d", cfg_delay, cfg_interval), fault_cycle - checker_cycle,
+            cfg_delay + cfg_interval + 12);
+    measure_restore(fault_cycle);
+    if (u_ref.interrupts != 1) tb_error($sformatf("%0d interrupt entries in the primary, expected 1",
+                                                  u_ref.interrupts));
+  endtask
+
+  // Actuator write then actuator read, with a rollback across the read
+  task test_r2_5_actuator_order();
+    seq_op_t ops[$];
+    longint fault_cycle;
+    logic [31:0] control;
+    logic [31:0] status_reg;
+    logic [31:0] echo;
+    logic [31:0] cause;
+    logic [31:0] instr_idx;
+    longint aw_addr[$];
+    int unsigned b_count;
+    int unsigned status_commits;
+    int unsigned bad_values;
+    int unsigned reads;
+    bit done;
+    configure(8, 64);
+
+    // The device model treats the actuator region as read-once device registers
+    u_mem.device_base    = 32'h4000_0000;
+    u_mem.device_mask    = 32'hE000_0000;
+    u_mem.device_latency = 6;
+    control    = ACTUATOR_BASE + 32'h10;
+    status_reg = ACTUATOR_BASE + 32'h14;
+    echo       = ACTUATOR_BASE + 32'h20;
+    u_mem.preload_sensor(status_reg, 32'h57A7_0001);
+    u_mem.preload_sensor(echo, 32'hEC40_0002);
+    u_mem.expect_write_before_read(control, status_reg);
+    u_mem.expect_write_before_read(echo, echo);
+    alu_program(ops, 20);
+    ops.push_back(op_store(control, 32'hC7A1_0001, 4'hF));
+    ops.push_back(op_load(31, status_reg));
+    ops.push_back(op_alu(10, 32'h1, 31));
+    ops.push_back(op_store(echo, 32'h1234_5678, 4'hF));
+    ops.push_back(op_load(30, echo));
+    ops.push_back(op_alu(11, 32'h1, 30));
+    alu_program(ops, 60);
+    u_seq_chk.corrupt_commit(22, 32'h0000_0200);
+    start_program(ops, 1'b0);
+    b_count        = 0;
+    status_commits = 0;
+    bad_values     = 0;
+    reads          = 0;
+    done           = 1'b0;
+    fork
+      while (!done) begin
+        @(negedge clk);
+        if (pri_commit.valid && pri_commit.last && pri_commit.mem_valid && !pri_commit.mem_write &&
+            !pri_commit.trap && pri_commit.mem_addr == status_reg) begin
+          status_commits++;
+          if (pri_commit.rd_value != 32'h57A7_0001) bad_values++;
+        end
+        if (pri_commit.valid && pri_commit.last && pri_commit.mem_valid && !pri_commit.mem_write &&
+            !pri_commit.trap && pri_commit.mem_addr == echo && pri_commit.rd_value != 32'hEC40_0002) begin
+          tb_error($sformatf("load of the written actuator register got 0x%08x, not the device value",
+                             pri_commit.rd_value));
+        end
+        if (axi_arvalid && axi_arready && (axi_araddr == status_reg || axi_araddr == echo)) begin
+          int write_position;
+          reads++;
+          write_position = -1;
+          foreach (aw_addr[i]) begin
+            if (aw_addr[i] == ((axi_araddr == echo) ? echo : control)) write_position = i;
+          end
+          if (write_position < 0 || b_count <= write_position) begin
+            tb_error($sformatf("read of 0x%08x before the B of the older actuator write", axi_araddr));
+          end
+        end
+        if (axi_bvalid && axi_bready) b_count++;
+        if (axi_awvalid && axi_awready) aw_addr.push_back(axi_awaddr);
+      end
+      begin
+        wait_quiet(40_000);
+        done = 1'b1;
+      end
+    join
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_MISMATCH, fault_cycle);
+    measure_restore(fault_cycle);
+    read_fault(cause, instr_idx, fault_cycle);
+    if (instr_idx > 21) tb_error($sformatf("failed epoch starts at %0d, after the load at 21", instr_idx));
+    if (status_commits != 2) begin
+      tb_error($sformatf("actuator load committed %0d times, expected a run and a replay",
+                         status_commits));
+    end
+    if (reads != 2 || u_mem.sensor_reads[status_reg] != 1 || u_mem.sensor_reads[echo] != 1) begin
+      tb_error($sformatf("%0d actuator reads, expected one of each register", reads));
+    end
+    if (u_seq_pri.image_word(31) != 32'h57A7_0001 || u_seq_chk.image_word(31) != 32'h57A7_0001) begin
+      tb_error("replayed actuator data did not reach both cores");
+    end
+    if (bad_values != 0) tb_error($sformatf("%0d actuator loads with wrong data", bad_values));
+    if (u_mem.device_writes.size() != 2) begin
+      tb_error($sformatf("%0d actuator writes, expected 2", u_mem.device_writes.size()));
+    end
+  endtask
+
+  // Replayed interrupt that the restored state masks
+  task test_rb_replay_irq_untaken();
+    seq_op_t ops[$];
+    longint fault_cycle;
+    bit replay_irq_seen;
+    bit done;
+    configure(8, 64);
+    alu_program(ops, 200);
+
+    // A transient sets mstatus.MIE in the primary only, which then takes an interrupt
+    u_seq_pri.corrupt_register(70, IMG_MSTATUS, 32'h0000_0008);
+    u_ref.strict_replay = 1'b0;
+    start_program(ops, 1'b0);
+    while (pri_retired() < 75) @(posedge clk);
+    raise_irq(3'b010);
+    replay_irq_seen = 1'b0;
+    done            = 1'b0;
+    fork
+      while (!done) begin
+        @(negedge clk);
+        if (restore_count != 0 && irq == '0 && pri_core_in.irq != '0) replay_irq_seen = 1'b1;
+      end
+      begin
+        wait_quiet(40_000);
+        done = 1'b1;
+      end
+    join
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_MISMATCH, fault_cycle);
+    measure_restore(fault_cycle);
+    if (u_ref.interrupts != 1) begin
+      tb_error($sformatf("%0d interrupt entries, expected the faulty run's only", u_ref.interrupts));
+    end
+    if (!replay_irq_seen) tb_error("the logged interrupt was not presented during the replay");
+    if (u_seq_pri.image_word(IMG_MSTATUS) != 32'h0 || u_seq_chk.image_word(IMG_MSTATUS) != 32'h0) begin
+      tb_error("mstatus differs from the fault-free run");
+    end
+  endtask
+
+  // Both cores hang during re-execution before the replayed device load. With
+  // INTERVAL 256 the watchdog fires inside recovery, before the restarted epoch
+  // can close. With INTERVAL 64 the age trigger confirms that epoch first, and
+  // the hang is an ordinary fault while replay is still active.
+  task test_rb_second_rollback_replay(bit in_recovery);
+    seq_op_t ops[$];
+    longint fault_cycle;
+    longint second_cycle;
+    logic [31:0] sensor;
+    logic [31:0] status;
+    logic [31:0] first_cause;
+    logic [31:0] first_idx;
+    int unsigned sensor_ars;
+    int unsigned late_starts;
+    bit ar_busy;
+    bit aw_busy;
+    bit done;
+    configure(8, in_recovery ? 256 : 64, 64);
+    sensor = SENSOR_BASE + 32'h600;
+    u_mem.preload_sensor(sensor, 32'h5EC0_0006);
+    alu_program(ops, 84);
+    ops.push_back(op_load(31, sensor));
+    alu_program(ops, 100);
+    u_seq_chk.corrupt_commit(94, 32'h0000_0040);
+    u_seq_pri.hang_at_rerun(82);
+    u_seq_chk.hang_at_rerun(82);
+    start_program(ops, 1'b0);
+    sensor_ars  = 0;
+    late_starts = 0;
+    ar_busy     = 1'b0;
+    aw_busy     = 1'b0;
+    done        = 1'b0;
+    fork
+      while (!done) begin
+        @(negedge clk);
+        if (axi_arvalid && axi_arready && axi_araddr == sensor) sensor_ars++;
+        if (safe_state_cycle >= 0 && longint'(cycle) > safe_state_cycle) begin
+          if ((axi_arvalid && !ar_busy) || (axi_awvalid && !aw_busy)) late_starts++;
+        end
+        ar_busy = axi_arvalid && !axi_arready;
+        aw_busy = axi_awvalid && !axi_awready;
+      end
+      begin
+        while (restore_count == 0 && !safe_state) @(posedge clk);
+        read_fault(first_cause, first_idx, fault_cycle);
+        apb_write(REG_CTRL, CTRL_CLR_FAULT);
+        wait_cycles(20);
+        apb_read(REG_STATUS, status);
+        if (!status[STATUS_REPLAY]) tb_error("replay not active during the re-execution");
+        if (!status[STATUS_RECOVERY]) tb_error("recovery not active during the re-execution");
+        wait_quiet(20_000, in_recovery);
+        if (in_recovery) wait_cycles(300);
+        done = 1'b1;
+      end
+    join
+    if (!in_recovery) begin
+      check_end(2, 1'b1);
+      expect_fault(CAUSE_WATCHDOG, second_cycle);
+      if (sensor_ars != 1 || u_mem.sensor_reads[sensor] != 1) begin
+        tb_error($sformatf("sensor read %0d times, expected once", sensor_ars));
+      end
+      if (u_seq_pri.image_word(31) != 32'h5EC0_0006 || u_seq_chk.image_word(31) != 32'h5EC0_0006) begin
+        tb_error("replayed device data lost across the second rollback");
+      end
+      return;
+    end
+    if (!safe_state) begin
+      tb_error("no safe state after a fault during recovery");
+      return;
+    end
+    expect_fault(CAUSE_WATCHDOG, second_cycle);
+    measure("second_fault_to_safe_state", safe_state_cycle - second_cycle, SAFE_STATE_BOUND);
+    apb_expect(REG_ROLLBACKS, 32'd1, "ROLLBACKS");
+    if (late_starts != 0) tb_error($sformatf("%0d AXI transfers started in safe state", late_starts));
+    if (sensor_ars != 1 || u_mem.sensor_reads[sensor] != 1) begin
+      tb_error($sformatf("sensor read %0d times, expected once", sensor_ars));
+    end
+    check_quiet_after_safe();
+  endtask
+
+  // Fault record cleared between two faults
+  task test_reg_clr_fault();
+    seq_op_t ops[$];
+    logic [31:0] value;
+    logic [31:0] first_cause;
+    logic [31:0] first_idx;
+    logic [31:0] second_idx;
+    logic [31:0] cause;
+    longint first_cycle;
+    longint second_cycle;
+    int unsigned polls;
+    configure(8, 64);
+    alu_program(ops, 600);
+    u_seq_chk.corrupt_commit(100, 32'h0000_0001);
+    u_seq_chk.hang_at(400);
+    start_program(ops, 1'b0);
+    while (restore_count == 0) @(posedge clk);
+
+    // Wait for the end of recovery
+    polls = 0;
+    do begin
+      apb_read(REG_STATUS, value);
+      polls++;
+    end while (value[STATUS_RECOVERY] && polls < 1000);
+    if (value[STATUS_RECOVERY]) tb_error("recovery did not end");
+    if (!value[STATUS_FAULT_VALID]) tb_error("STATUS.fault_valid low after the first fault");
+    read_fault(first_cause, first_idx, first_cycle);
+    if (!first_cause[31] || first_cause[3:0] != CAUSE_MISMATCH) begin
+      tb_error($sformatf("FAULT_CAUSE 0x%08x after the first fault", first_cause));
+    end
+
+    // Clear, then the record must be free again
+    apb_write(REG_CTRL, CTRL_CLR_FAULT);
+    apb_read(REG_FAULT_CAUSE, value);
+    if (value[31]) tb_error($sformatf("FAULT_CAUSE 0x%08x still valid after CLR_FAULT", value));
+    apb_read(REG_STATUS, value);
+    if (value[STATUS_FAULT_VALID]) tb_error("STATUS.fault_valid high after CLR_FAULT");
+    if (pri_retired() >= 380) tb_error("the clear came too late for the second fault");
+    wait_quiet(40_000);
+    check_end(2, 1'b1);
+    expect_fault(CAUSE_TIMEOUT, second_cycle);
+    read_fault(cause, second_idx, second_cycle);
+    if (second_idx <= first_idx || second_idx > 400) begin
+      tb_error($sformatf("second record at instruction %0d, first at %0d", second_idx, first_idx));
+    end
+    if (second_cycle <= first_cycle) tb_error("second record keeps the first fault's cycle");
+  endtask
+
+  // STALL_CYCLES against the testbench's own count. The pitch-loop programs
+  // never wait for a store slot, and a store backlog on slow writes covers it.
+  task test_stall_counter(string program_name, int unsigned delay, int unsigned interval);
+    seq_op_t ops[$];
+    logic [31:0] counter;
+    longint own;
+    longint halted;
+    longint store_held;
+    longint devload_held;
+    longint not_accepted;
+    longint start_cycle;
+    bit store_open;
+    bit devload_open;
+    bit done;
+    configure(delay, interval);
+    u_mem.ready_percent    = 100;
+    u_mem.read_latency_max = 2;
+    if (program_name == "store_backlog") begin
+      u_mem.write_latency_min = 100;
+      u_mem.write_latency_max = 150;
+      for (int i = 0; i < 240; i++) begin
+        ops.push_back(op_store(DATA_BASE + 32'(4 * (i % 96)), 32'h0F00_0000 + i, 4'hF));
+        if (i % 16 == 15) ops.push_back(op_load(3, SENSOR_BASE + 32'(4 * (i % 8))));
+      end
+    end
+    apb_write(REG_CTRL, CTRL_CLR_COUNTERS);
+    start_cycle  = longint'(apb_last_cycle);
+    own          = 0;
+    halted       = 0;
+    store_held   = 0;
+    devload_held = 0;
+    not_accepted = 0;
+    store_open   = 1'b0;
+    devload_open = 1'b0;
+    done         = 1'b0;
+    fork
+      while (!done) begin
+        bit held;
+        @(negedge clk);
+        held = 1'b0;
+        if (store_open && pri_core_in.data_rsp_valid) store_open = 1'b0;
+        if (devload_open && axi_arvalid && !axi_arprot[2] && u_ref.device_class(axi_araddr)) begin
+          devload_open = 1'b0;
+        end
+        if (pri_core_in.halt) begin
+          halted++;
+          held = 1'b1;
+        end else if (store_open) begin
+          store_held++;
+          held = 1'b1;
+        end else if (devload_open) begin
+          devload_held++;
+          held = 1'b1;
+        end
+        if (held) own++;
+        if (pri_data_req.valid && !pri_core_in.halt) begin
+          if (!pri_core_in.data_ready) not_accepted++;
+          else if (pri_data_req.write) store_open = 1'b1;
+          else if (u_ref.device_class(pri_data_req.addr)) devload_open = 1'b1;
+        end
+      end
+      begin
+        if (program_name == "store_backlog") start_program(ops, 1'b0);
+        else start_trace(program_name);
+        wait_quiet(400_000);
+        wait_cycles(20);
+        apb_read(REG_STALL_CYCLES, counter);
+        done = 1'b1;
+      end
+    join
+    check_end();
+    $display("tb: from cycle %0d: halt %0d, store held %0d, device load held %0d, requests not accepted %0d",
+             start_cycle, halted, store_held, devload_held, not_accepted);
+    $display("tb: STALL_CYCLES %0d, testbench count %0d", counter, own);
+    if (longint'(counter) != own) tb_error($sformatf("STALL_CYCLES %0d, testbench counted %0d", counter,
+                                                     own));
+    if (program_name == "store_backlog" && store_held == 0 && not_accepted == 0) begin
+      tb_error("no store waited for a slot");
+    end
+  endtask
+
+  // Device load answered with SLVERR, then a rollback across it
+  task test_axi_device_read_error();
+    seq_op_t ops[$];
+    longint fault_cycle;
+    logic [31:0] sensor;
+    int unsigned error_reads;
+    int unsigned sensor_ars;
+    bit done;
+    configure(8, 64);
+    sensor = SENSOR_BASE + 32'h700;
+    u_mem.read_error_at[sensor] = 1'b1;
+    u_seq_pri.expect_access_fault = 1'b1;
+    u_seq_chk.expect_access_fault = 1'b1;
+    alu_program(ops, 70);
+    ops.push_back(op_load(31, sensor));
+    alu_program(ops, 100);
+    u_seq_chk.corrupt_commit(85, 32'h0000_0004);
+    start_program(ops, 1'b0);
+    error_reads = 0;
+    sensor_ars  = 0;
+    done        = 1'b0;
+    fork
+      while (!done) begin
+        @(negedge clk);
+        if (axi_arvalid && axi_arready && axi_araddr == sensor) sensor_ars++;
+        if (axi_rvalid && axi_rready && axi_rresp != RESP_OKAY) error_reads++;
+      end
+      begin
+        wait_quiet(40_000);
+        done = 1'b1;
+      end
+    join
+
+    // The reference model pairs a device read with a committed load, and this
+    // load commits a trap entry instead, so its read is consumed here.
+    if (sensor_ars == 1 && error_reads == 1) u_ref.device_loads++;
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_MISMATCH, fault_cycle);
+    measure_restore(fault_cycle);
+    if (sensor_ars != 1 || u_mem.sensor_reads[sensor] != 1 || error_reads != 1) begin
+      tb_error($sformatf("sensor read %0d times with %0d errors, expected one failed read", sensor_ars,
+                         error_reads));
+    end
+    if (u_seq_pri.access_faults != 2 || u_seq_chk.access_faults != 2) begin
+      tb_error($sformatf("access-fault traps %0d and %0d, expected the run and the replay in each core",
+                         u_seq_pri.access_faults, u_seq_chk.access_faults));
+    end
+    if (u_seq_pri.image_word(IMG_MCAUSE) != 32'd5 || u_seq_chk.image_word(IMG_MCAUSE) != 32'd5 ||
+        u_seq_pri.image_word(IMG_MTVAL) != sensor || u_seq_chk.image_word(IMG_MTVAL) != sensor) begin
+      tb_error("load access-fault trap state differs");
+    end
+    if (u_seq_pri.image_word(31) != 32'h0202_0202 || u_seq_chk.image_word(31) != 32'h0202_0202) begin
+      tb_error($sformatf("x31 0x%08x after one handler run, expected 0x02020202",
+                         u_seq_pri.image_word(31)));
+    end
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run_test(string name);
@@ -969,6 +1608,21 @@
       "fault_timeout":         test_fault_event("timeout");
       "fault_devreq":          test_fault_event("devreq");
       "pitch_main_rb_wfi":     test_pitch_rollback_wfi();
+      "r2_1_devread_corrupt":        test_r2_1_devread_corrupt(8);
+      "r2_1_devread_corrupt_d32":    test_r2_1_devread_corrupt(32);
+      "r2_1_devreq_missing":         test_r2_1_devreq_missing();
+      "r2_2_confirm_after_mismatch": test_r2_2_confirm_after_mismatch();
+      "r2_3_wfi_no_wake":            test_r2_3_wfi_no_wake(8, 64);
+      "r2_3_wfi_no_wake_d32_i16":    test_r2_3_wfi_no_wake(32, 16);
+      "r2_5_actuator_order":         test_r2_5_actuator_order();
+      "rb_replay_irq_untaken":       test_rb_replay_irq_untaken();
+      "rb_second_rollback_replay":   test_rb_second_rollback_replay(1'b1);
+      "rb_rollback_during_replay":   test_rb_second_rollback_replay(1'b0);
+      "reg_clr_fault":               test_reg_clr_fault();
+      "stall_counter_d8_i256":       test_stall_counter("pitch_main", 8, 256);
+      "stall_counter_d32_i16":       test_stall_counter("pitch_main", 32, 16);
+      "stall_counter_store_wait":    test_stall_counter("store_backlog", 32, 16);
+      "axi_device_read_error":       test_axi_device_read_error();
       default:                tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

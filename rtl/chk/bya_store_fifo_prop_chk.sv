@@ -12,6 +12,7 @@ module bya_store_fifo_prop_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                          clk_i,
     input logic                          rst_ni,
+    input bya_cfg_t                      cfg_i,
     input bya_commit_beat_t              pri_mem_commit_i,
     input bya_data_req_t                 pri_mem_data_req_i,
     input bya_core_in_t                  pri_mem_core_in_i,
@@ -128,6 +129,7 @@ module bya_store_fifo_prop_chk
   logic              load_fire;
   logic              rsp_fire;
   logic              load_q;
+  logic              device_q;
   logic              pending_q;
   logic [DATA_W-1:0] fwd_data_q;
   logic [DATA_W-1:0] fwd_mask_q;
@@ -169,11 +171,27 @@ module bya_store_fifo_prop_chk
     end
   end
 
+  // Device-class loads are never forwarded, so only normal loads are checked
+  logic request_device;
+  assign request_device = in_region(
+      pri_mem_data_req_i.addr, cfg_i.dev_base, cfg_i.dev_mask
+  ) || in_region(
+      pri_mem_data_req_i.addr, cfg_i.act_base, cfg_i.act_mask
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      device_q <= 1'b0;
+    end else if (load_fire) begin
+      device_q <= request_device;
+    end
+  end
+
   logic              open_load;
   logic [DATA_W-1:0] open_data;
   logic [DATA_W-1:0] open_mask;
 
-  assign open_load = load_fire ? !pri_mem_data_req_i.write : load_q;
+  assign open_load = load_fire ? !pri_mem_data_req_i.write && !request_device : load_q && !device_q;
   assign open_data = load_fire ? fwd_data : fwd_data_q;
   assign open_mask = load_fire ? fwd_mask : fwd_mask_q;
 
@@ -183,8 +201,18 @@ module bya_store_fifo_prop_chk
   logic               drain_due;
   logic [BOUND_W-1:0] wait_q;
 
+  // Writes outstanding up to the limit are legal bus latency, not a stall
+  localparam int unsigned OPEN_W = $clog2(WRITE_OUTSTANDING + 1) + 1;
+  logic [OPEN_W-1:0] writes_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) writes_open_q <= '0;
+    else writes_open_q <= writes_open_q + OPEN_W'(aw_fire) - OPEN_W'(b_fire);
+  end
+
   assign drain_due = aw_ptr_q < shadow_n_q && shadow_q[aw_ptr_q].confirmed
-                   && axi_awready_i && axi_wready_i && !rcv_mem_ctl_q_i.safe_state;
+                   && axi_awready_i && axi_wready_i && !rcv_mem_ctl_q_i.safe_state
+                   && 32'(writes_open_q) < WRITE_OUTSTANDING;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) wait_q <= '0;
@@ -238,6 +266,7 @@ bind bya_store_fifo bya_store_fifo_prop_chk #(
 ) u_store_fifo_prop_chk (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
+    .cfg_i              (cfg_i),
     .pri_mem_commit_i   (pri_mem_commit_i),
     .pri_mem_data_req_i (pri_mem_data_req_i),
     .pri_mem_core_in_i  (pri_mem_core_in_i),

@@ -7,93 +7,93 @@ package bya_pkg;
   // ==========================================================================
   // Widths
   // ==========================================================================
-  localparam int unsigned XLEN            = 32;
-  localparam int unsigned ADDR_W          = 32;
-  localparam int unsigned DATA_W          = 32;
-  localparam int unsigned STRB_W          = DATA_W / 8;
-  localparam int unsigned SIZE_W          = 2;
-  localparam int unsigned IRQ_W           = 3;
-  localparam int unsigned SIG_W           = 64;
-  localparam int unsigned EPOCH_ID_W      = 2;
-  localparam int unsigned ICOUNT_W        = 17;
-  localparam int unsigned INSTR_IDX_W     = 32;
-  localparam int unsigned DELAY_W         = 6;
-  localparam int unsigned RETRY_W         = 4;
-  localparam int unsigned WINDOW_W        = 32;
-  localparam int unsigned WDOG_W          = 20;
-  localparam int unsigned CYCLE_W         = 64;
-  localparam int unsigned APB_ADDR_W      = 12;
+  localparam int unsigned XLEN = 32;
+  localparam int unsigned ADDR_W = 32;
+  localparam int unsigned DATA_W = 32;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned SIZE_W = 2;
+  localparam int unsigned IRQ_W = 3;
+  localparam int unsigned SIG_W = 64;
+  localparam int unsigned EPOCH_ID_W = 2;
+  localparam int unsigned ICOUNT_W = 17;
+  localparam int unsigned INSTR_IDX_W = 32;
+  localparam int unsigned DELAY_W = 6;
+  localparam int unsigned RETRY_W = 4;
+  localparam int unsigned WINDOW_W = 32;
+  localparam int unsigned WDOG_W = 20;
+  localparam int unsigned CYCLE_W = 64;
+  localparam int unsigned APB_ADDR_W = 12;
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  localparam int unsigned IMAGE_WORDS       = 84;
-  localparam int unsigned IMAGE_IDX_W       = 7;
-  localparam int unsigned ECC_W             = 7;
-  localparam int unsigned CODE_W            = XLEN + ECC_W;
-  localparam int unsigned MAX_UNCONFIRMED   = 3;
-  localparam int unsigned SYNC_FIFO_DEPTH   = MAX_UNCONFIRMED;
-  localparam int unsigned STAGGER_DEPTH     = 32;
-  localparam int unsigned STORE_FIFO_DEPTH  = 64;
-  localparam int unsigned STORE_HIGH_WATER  = 48;
+  localparam int unsigned IMAGE_WORDS = 84;
+  localparam int unsigned IMAGE_IDX_W = 7;
+  localparam int unsigned ECC_W = 7;
+  localparam int unsigned CODE_W = XLEN + ECC_W;
+  localparam int unsigned MAX_UNCONFIRMED = 3;
+  localparam int unsigned SYNC_FIFO_DEPTH = MAX_UNCONFIRMED;
+  localparam int unsigned STAGGER_DEPTH = 32;
+  localparam int unsigned STORE_FIFO_DEPTH = 64;
+  localparam int unsigned STORE_HIGH_WATER = 48;
   localparam int unsigned EPOCH_STORE_LIMIT = 8;
-  localparam int unsigned REPLAY_DEPTH      = 256;
+  localparam int unsigned REPLAY_DEPTH = 256;
   localparam int unsigned REPLAY_HIGH_WATER = 192;
-  localparam int unsigned READ_OUTSTANDING  = 8;
+  localparam int unsigned READ_OUTSTANDING = 8;
   localparam int unsigned WRITE_OUTSTANDING = 8;
-  localparam int unsigned CHECKER_MARGIN    = 8;
-  localparam int unsigned DEVREQ_MARGIN     = 16;
-  localparam int unsigned SAFE_STATE_BOUND  = 8;
-  localparam int unsigned RESTORE_BOUND     = 128;
+  localparam int unsigned CHECKER_MARGIN = 8;
+  localparam int unsigned DEVREQ_MARGIN = 16;
+  localparam int unsigned SAFE_STATE_BOUND = 8;
+  localparam int unsigned RESTORE_BOUND = 128;
 
   // ==========================================================================
   // Parameter ranges and reset values
   // ==========================================================================
-  localparam int unsigned DELAY_MIN        = 1;
-  localparam int unsigned DELAY_MAX        = STAGGER_DEPTH;
-  localparam int unsigned INTERVAL_MIN     = 16;
-  localparam int unsigned INTERVAL_MAX     = 65536;
-  localparam int unsigned WATCHDOG_MIN     = 64;
+  localparam int unsigned DELAY_MIN = 1;
+  localparam int unsigned DELAY_MAX = STAGGER_DEPTH;
+  localparam int unsigned INTERVAL_MIN = 16;
+  localparam int unsigned INTERVAL_MAX = 65536;
+  localparam int unsigned WATCHDOG_MIN = 64;
 
-  localparam logic [DELAY_W-1:0]  DELAY_RESET        = DELAY_W'(8);
-  localparam logic [ICOUNT_W-1:0] INTERVAL_RESET     = ICOUNT_W'(256);
-  localparam logic [ADDR_W-1:0]   DEV_BASE_RESET     = 32'h4000_0000;
-  localparam logic [ADDR_W-1:0]   DEV_MASK_RESET     = 32'hF000_0000;
-  localparam logic [ADDR_W-1:0]   ACT_BASE_RESET     = 32'h5000_0000;
-  localparam logic [ADDR_W-1:0]   ACT_MASK_RESET     = 32'hFFFF_0000;
-  localparam logic [RETRY_W-1:0]  RETRY_BUDGET_RESET = RETRY_W'(3);
+  localparam logic [DELAY_W-1:0] DELAY_RESET = DELAY_W'(8);
+  localparam logic [ICOUNT_W-1:0] INTERVAL_RESET = ICOUNT_W'(256);
+  localparam logic [ADDR_W-1:0] DEV_BASE_RESET = 32'h4000_0000;
+  localparam logic [ADDR_W-1:0] DEV_MASK_RESET = 32'hF000_0000;
+  localparam logic [ADDR_W-1:0] ACT_BASE_RESET = 32'h5000_0000;
+  localparam logic [ADDR_W-1:0] ACT_MASK_RESET = 32'hFFFF_0000;
+  localparam logic [RETRY_W-1:0] RETRY_BUDGET_RESET = RETRY_W'(3);
   localparam logic [WINDOW_W-1:0] RETRY_WINDOW_RESET = WINDOW_W'(1_000_000);
-  localparam logic [WDOG_W-1:0]   WATCHDOG_RESET     = WDOG_W'(4096);
+  localparam logic [WDOG_W-1:0] WATCHDOG_RESET = WDOG_W'(4096);
 
-  localparam logic [XLEN-1:0]     RESET_PC           = 32'h8000_0000;
-  localparam logic [XLEN-1:0]     MISA_RESET         = 32'h4000_1120;
+  localparam logic [XLEN-1:0] RESET_PC = 32'h8000_0000;
+  localparam logic [XLEN-1:0] MISA_RESET = 32'h4000_1120;
 
   // ==========================================================================
   // Image word indices
   // ==========================================================================
   // Index 0 holds the PC because x0 is never written.
-  localparam logic [IMAGE_IDX_W-1:0] IMG_PC        = 7'd0;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_X_BASE    = 7'd0;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_F_BASE    = 7'd32;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_FCSR      = 7'd64;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MSTATUS   = 7'd65;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MSTATUSH  = 7'd66;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MISA      = 7'd67;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MIE       = 7'd68;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MTVEC     = 7'd69;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MCOUNTEN  = 7'd70;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_PC = 7'd0;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_X_BASE = 7'd0;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_F_BASE = 7'd32;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_FCSR = 7'd64;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MSTATUS = 7'd65;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MSTATUSH = 7'd66;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MISA = 7'd67;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MIE = 7'd68;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MTVEC = 7'd69;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MCOUNTEN = 7'd70;
   localparam logic [IMAGE_IDX_W-1:0] IMG_MCOUNTINH = 7'd71;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MSCRATCH  = 7'd72;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MEPC      = 7'd73;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MCAUSE    = 7'd74;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MTVAL     = 7'd75;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MIP       = 7'd76;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MENVCFG   = 7'd77;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MENVCFGH  = 7'd78;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MSECCFG   = 7'd79;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MSECCFGH  = 7'd80;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MTINST    = 7'd81;
-  localparam logic [IMAGE_IDX_W-1:0] IMG_MTVAL2    = 7'd82;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MSCRATCH = 7'd72;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MEPC = 7'd73;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MCAUSE = 7'd74;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MTVAL = 7'd75;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MIP = 7'd76;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MENVCFG = 7'd77;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MENVCFGH = 7'd78;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MSECCFG = 7'd79;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MSECCFGH = 7'd80;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MTINST = 7'd81;
+  localparam logic [IMAGE_IDX_W-1:0] IMG_MTVAL2 = 7'd82;
   localparam logic [IMAGE_IDX_W-1:0] IMG_MCONFIGPTR = 7'd83;
 
   // ==========================================================================
@@ -159,10 +159,10 @@ package bya_pkg;
   // ==========================================================================
   // Epochs and events
   // ==========================================================================
-  typedef logic [EPOCH_ID_W-1:0]  bya_epoch_id_t;
-  typedef logic [ICOUNT_W-1:0]    bya_icount_t;
+  typedef logic [EPOCH_ID_W-1:0] bya_epoch_id_t;
+  typedef logic [ICOUNT_W-1:0] bya_icount_t;
   typedef logic [INSTR_IDX_W-1:0] bya_instr_idx_t;
-  typedef logic [SIG_W-1:0]       bya_sig_t;
+  typedef logic [SIG_W-1:0] bya_sig_t;
 
   // Epoch close, aligned with the beat it follows
   typedef struct packed {
@@ -224,15 +224,15 @@ package bya_pkg;
   } bya_cfg_t;
 
   localparam bya_cfg_t CFG_RESET = '{
-      delay:        DELAY_RESET,
-      interval:     INTERVAL_RESET,
-      dev_base:     DEV_BASE_RESET,
-      dev_mask:     DEV_MASK_RESET,
-      act_base:     ACT_BASE_RESET,
-      act_mask:     ACT_MASK_RESET,
+      delay: DELAY_RESET,
+      interval: INTERVAL_RESET,
+      dev_base: DEV_BASE_RESET,
+      dev_mask: DEV_MASK_RESET,
+      act_base: ACT_BASE_RESET,
+      act_mask: ACT_MASK_RESET,
       retry_budget: RETRY_BUDGET_RESET,
       retry_window: RETRY_WINDOW_RESET,
-      watchdog:     WATCHDOG_RESET
+      watchdog: WATCHDOG_RESET
   };
 
   // ECC error injection, applied once when the sequencer reads the word
@@ -249,12 +249,12 @@ package bya_pkg;
   // ==========================================================================
   // Memory path toward the sync controller and registers
   typedef struct packed {
-    logic                        request_held;
-    logic                        store_wait;
-    logic                        devload_wait_unconf;
-    logic                        devload_wait_log;
-    logic                        high_water;
-    logic                        owed;
+    logic                                  request_held;
+    logic                                  store_wait;
+    logic                                  devload_wait_unconf;
+    logic                                  devload_wait_log;
+    logic                                  high_water;
+    logic                                  owed;
     logic [$clog2(STORE_FIFO_DEPTH+1)-1:0] count;
   } bya_mem_status_t;
 

@@ -36,37 +36,41 @@ The findings of both readings are listed in the following table.
      - Halt for cycle t+1 is computed from the unregistered commit beat of
        cycle t and written into the primary's input register.
      - Assertion in the sync controller's checker (no commit after a
-       halt-raising cycle), unit test ``dr1_actuator_burst``, top-level
-       test ``dr1_actuator_burst``.
+       halt-raising cycle), sync controller unit test ``limit_d32``,
+       top-level test ``dr1_actuator_burst``.
    * - DR-2
      - A store committed at T and a load of the same word requested at T+1
        missed the store in the forwarding search.
      - high
      - The store is written into the FIFO from the unregistered commit beat
        and is visible to a lookup in the next cycle.
-     - Store FIFO unit test ``dr2_store_load_strobes``, top-level test
-       ``dr2_store_load``, load-path Murphi model.
+     - Store FIFO unit test ``dr2_strobes``, top-level test
+       ``dr2_store_load``, load-path Murphi model (case L1).
    * - DR-3
      - A flat youngest-first pick over 64 entries plus a 64:1 byte mux in one
        stage is about 2.1 ns against 1.74 ns.
      - high
      - Age is decided when a store is pushed (per-byte superseded bits), so
        the second stage is an AND-OR.
-     - Synthesis at 575 MHz (``make synth``), not yet run.
+     - ``make synth``: stage 1 of the lookup has 833 ps and stage 2 has
+       1,204 ps of slack at 1,739 ps with ideal clocks.
    * - DR-4
      - A device load went to AR ahead of an older unconfirmed store to
        another register of the same device.
      - high
      - A device-class load waits for the B response of every older
        device-class store, and a wait on an unconfirmed one closes the epoch.
-     - Store FIFO unit test ``dr4_device_order``, top-level test
-       ``dr4_device_order``.
+     - Store FIFO unit test ``device_order``, top-level test
+       ``dr4_device_order``, load-path Murphi model (case L5).
    * - DR-5
      - The stall budget assumed a close period of (D + 5) / 3 and missed the
        open epoch in the limit of three.
      - medium
      - Budget corrected, both corners measured on the pitch-loop programs.
-     - Top-level tests ``dr5_stall_d8_i256`` and ``dr5_stall_d32_i16``.
+     - Top-level tests ``dr5_stall_main_d8_i256``,
+       ``dr5_stall_main_d32_i16`` and the same for the store and
+       interrupt programs. The main program misses both targets (README,
+       known issues).
    * - DR-6
      - 16 to 56 ordinary stores ahead of an actuator write put the write out
        at D + 23 to D + 61.
@@ -79,28 +83,33 @@ The findings of both readings are listed in the following table.
        primary in WFI never closed its epoch.
      - high
      - Age trigger after INTERVAL cycles.
-     - Top-level tests ``dr7_detect_fast``, ``dr7_detect_stall`` and
-       ``dr7_detect_wfi``.
+     - Sync controller unit tests ``age_stall`` and ``age_wfi``,
+       top-level tests ``dr7_ipc1_d8_i256``, ``dr7_ipc1_d32_i16``,
+       ``dr7_stall_d8_i256``, ``dr7_wfi_d8_i256`` and
+       ``dr7_wfi_d32_i16``.
    * - DR-8
      - A device read in flight at a rollback had no instruction index.
      - high
      - Device reads issue only as the next instruction to commit, the log
        entry is allocated at AR, and the re-executed load waits for its data.
-     - Top-level test ``dr8_devread_rollback``, epoch-protocol Murphi model.
+     - Top-level tests ``rb_devread_early`` and ``rb_devread_late``,
+       store FIFO unit test ``orphan_devload``, epoch-protocol Murphi
+       model.
    * - DR-9
      - The watchdog counted a slow device read or a WFI as a hang.
      - high
      - The watchdog counts only while nothing is owed to the primary.
-     - Unit tests ``dr9_*`` of the sync controller, top-level tests
-       ``dr9_slow_device``, ``dr9_long_wfi`` and ``dr9_hung_primary``.
+     - Sync controller unit tests ``wdog_devread``, ``wdog_wfi`` and
+       ``wdog_hung``, top-level tests ``dr9_slow_device``,
+       ``dr9_long_wfi`` and ``dr9_hung_primary``.
    * - DR-10
      - An apply completed inside recovery turned a replayed device load
        into a normal load.
      - high
      - An apply waits for the end of recovery and of replay, and a fault
        aborts it.
-     - Sync controller unit test ``apply_fault``, epoch-protocol Murphi
-       model.
+     - Sync controller unit test ``apply_fault``, top-level test
+       ``dr10_apply_fault``, epoch-protocol Murphi model (case E3).
    * - R2-1
      - A transient fault in a base register sent a device read to the wrong
        address before any comparison. After the rollback the log did not
@@ -110,28 +119,32 @@ The findings of both readings are listed in the following table.
        same instruction index, address and size. A difference is an
        ordinary fault (DEVREQ). A replayed interrupt that the core cannot
        take is dropped.
-     - Top-level test ``r2_1_devread_corrupt``.
+     - Store FIFO unit tests ``devreq_mismatch`` and ``devreq_timeout``,
+       top-level tests ``fault_devreq`` and ``r2_1_devread_corrupt``,
+       epoch-protocol Murphi model (case E5).
    * - R2-2
      - A later epoch was confirmed in the cycle after an older epoch's
        mismatch, so its delta was merged and the older command was lost.
      - high
      - No confirm event from the mismatch cycle until the restore ends.
-     - Assertion in the signature unit's checker, top-level test
-       ``r2_2_confirm_after_mismatch``, epoch-protocol Murphi model.
+     - Assertions in the signature unit's checker, top-level tests
+       ``rb_later_epoch`` and ``r2_2_confirm_after_mismatch``,
+       epoch-protocol Murphi model (case E4).
    * - R2-3
      - A primary that failed to wake from WFI while the checker took the
        interrupt was never detected.
      - high
      - Fault when the checker's instruction count passes the primary's.
-     - Sync controller unit test ``checker_ahead``, top-level test
-       ``r2_3_wfi_no_wake``.
+     - Sync controller unit tests ``ahead`` and ``ahead_wfi``, top-level
+       tests ``fault_checker_ahead`` and ``r2_3_wfi_no_wake``.
    * - R2-4
      - Replay hung at a WFI that had woken without a trap, because live
        interrupts were masked.
      - high
      - A WFI wake-up without a trap is logged with its interrupt lines and
        presented again in replay.
-     - Top-level test ``r2_4_wfi_replay``.
+     - Top-level test ``pitch_main_rb_wfi`` (a rollback across the last
+       WFI of the main pitch-loop program, which ends without a trap).
    * - R2-5
      - A load from the actuator region was forwarded and not logged, and a
        status read passed an older held command.
@@ -139,4 +152,30 @@ The findings of both readings are listed in the following table.
      - The actuator region is device-class for ordering, forwarding and
        logging.
      - Store FIFO unit test ``actuator_load``, top-level test
-       ``r2_5_actuator_order``.
+       ``r2_5_actuator_order``, load-path Murphi model (case L6).
+   * - M-1
+     - After a mismatch, a second mismatch from the next short epoch (the
+       same corrupted register) counted as a fault during recovery and
+       escalated (epoch-protocol model, case E1).
+     - high
+     - The signature unit also suppresses fault events from the mismatch
+       until the flush.
+     - Epoch-protocol Murphi model, top-level test ``rb_later_epoch``.
+   * - M-2
+     - At D = 1 a new epoch could start writing deltas while the merge
+       still held the oldest slot, overrunning the three slots
+       (epoch-protocol model, case E2, with a merge of several cycles).
+     - medium
+     - The merge takes one cycle, in the cycle after the confirm, so the
+       slot is free before the next beat reaches the checkpoint.
+     - Assertion in the state checkpoint's checker (no beat without an
+       open slot), top-level tests ``pitch_*_d1_i16``.
+   * - M-3
+     - A device read answered but not yet committed when an apply halts
+       the primary passes the apply's wait. A changed region then turns
+       its replay after a later rollback into a second device read
+       (epoch-protocol model, case E6).
+     - medium
+     - None yet. The apply must also wait until no device read is in
+       flight. Listed in the README's known issues.
+     - Epoch-protocol Murphi model only.

@@ -9,6 +9,7 @@ SIM_NAME        := poppy
 SIM_RUN          = poppy sim --top $(1) --seed $(2) -timeout $(SIM_TIMEOUT_TICKS)
 SIM_TIMEOUT_TICKS ?= 2000000000
 SIM_RANDOM_INIT  = -initreg random:$(1)
+SIM_CHECK        = poppy sim --lint-only --top $(1)
 
 # ----------------------------------------------------------------------------
 # Elaboration check

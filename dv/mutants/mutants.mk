@@ -10,7 +10,11 @@ MUTANT_WAIVERS := dv/mutants/waivers.txt
 MUTANT_UNITS   ?= stagger signature sync_ctrl store_fifo state_ckpt replay_log recovery
 MUTANT_MAX_WAIVED := 2
 
-MUTANT_ENV      = VERILATOR='$(VERILATOR)' JOBS=$(JOBS) KNOWN=$(KNOWN) \
+# The simulator runs the mutants; set MUTANT_SIM= to build each with Verilator
+MUTANT_SIM     ?= 1
+MUTANT_SIM_ENV  = $(if $(MUTANT_SIM),MUTANT_SIM_RUN='$(call SIM_RUN,{top},{seed})' \
+                  MUTANT_SIM_CHECK='$(call SIM_CHECK,{top})')
+MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' JOBS=$(JOBS) KNOWN=$(KNOWN) \
                   MUTANT_VL_BUILD_FLAGS='$(VL_BUILD_FLAGS)' MUTANT_VL_RUN_FLAGS='$(VL_RUN_FLAGS)'
 
 .PHONY: mutants mutants-report

@@ -62,8 +62,10 @@ bench_of() {
 }
 
 # Build a bench inside a copy; 0 when it built
+# With MUTANT_SIM_RUN set, the simulator compiles at each run, so the build
+# step is its elaboration check alone.
 build_bench() {
-  local dir=$1 bench=$2 top list
+  local dir=$1 bench=$2 top list check
   if [ "$bench" = top ]; then
     top=bya_tb
     list=dv/tb/bya_tb.f
@@ -72,6 +74,12 @@ build_bench() {
     list=dv/unit/$bench/tb.f
   fi
   mkdir -p "$dir/obj"
+  if [ -n "${MUTANT_SIM_RUN:-}" ]; then
+    check=${MUTANT_SIM_CHECK//\{top\}/$top}
+    # shellcheck disable=SC2086
+    (cd "$dir" && $check -f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f $list) > "$dir/build.log" 2>&1
+    return
+  fi
   # shellcheck disable=SC2086
   (cd "$dir" && CCACHE_BASEDIR=$dir $verilator $build_flags --Mdir obj/$top -o V$top --top-module $top \
     -f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f $list) > "$dir/build.log" 2>&1
@@ -80,9 +88,14 @@ build_bench() {
 # Run a test list inside a copy; prints the runner's lines
 run_bench() {
   local dir=$1 bench=$2 list=$3 top
-  if [ "$bench" = top ]; then top=bya_tb; else top=bya_${bench}_tb; fi
-  (cd "$dir" && dv/scripts/run_tests.sh "mutant-$bench" "$list" "$known" logs "$jobs" \
-    "obj/$top/V$top +TEST={test} +SEED={seed} $run_flags")
+  local flist command
+  if [ "$bench" = top ]; then top=bya_tb; flist=dv/tb/bya_tb.f; else top=bya_${bench}_tb; flist=dv/unit/$bench/tb.f; fi
+  if [ -n "${MUTANT_SIM_RUN:-}" ]; then
+    command="${MUTANT_SIM_RUN//\{top\}/$top} -f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f $flist +TEST={test} +SEED={seed}"
+  else
+    command="obj/$top/V$top +TEST={test} +SEED={seed} $run_flags"
+  fi
+  (cd "$dir" && dv/scripts/run_tests.sh "mutant-$bench" "$list" "$known" logs "$jobs" "$command")
 }
 
 list_of() {

@@ -74,8 +74,12 @@ raise the safe-state (feathering) request.
 The test command of this project, which CI runs, is:
 
 ```
-make lint elab test
+make lint elab test mutants MUTANT_UNITS="store_fifo recovery"
 ```
+
+The mutant shares of the store checkpoint FIFO and of the recovery manager
+are in CI because every one of their mutants is killed. The other units'
+shares have survivors (known issues) and run only by hand.
 
 The tools behind each step and their versions are listed in tools/README.rst.
 
@@ -131,7 +135,7 @@ Formal and model results (outside CI):
 | Replay log RAM in synthesis | The wrapper is a flop model and is kept as a black box in `make synth`; it does not yet map to the ASAP7 256 x 128 macro. |
 | Release flow | `make pnr`, equivalence of the netlist and the gate-level test have not been run. |
 | Coverage | `make coverage` exists and was run on the sync controller's unit bench only (100 % lines and branches of that unit). The 90 % goal over the whole RTL has not been measured. |
-| Mutants | Of the 30 deliberate test bugs in dv/mutants/mutants.tsv, 18 are killed and 12 survive (`make mutants`, on the simulator): M01 (stagger), M06 and M07 (signature), M10 and M11 (sync controller), M18, M19 and M21 (state checkpoint), M22 to M25 (replay log). Each survivor needs a new test or an equivalence proof, so `make mutants` fails and is not yet part of CI. M07 changes the CRC polynomial's feedback tap in both cores alike, which no test compares against an independent CRC, and M21 disables the write-back of a corrected image word, which the read-side ECC injection cannot show. |
+| Mutants | Of the 30 deliberate test bugs in dv/mutants/mutants.tsv, 18 are killed and 12 survive (`make mutants`, on the simulator): M01 (stagger), M06 and M07 (signature), M10 and M11 (sync controller), M18, M19 and M21 (state checkpoint), M22 to M25 (replay log). Each survivor needs a new test or an equivalence proof, so the shares of those five units are not yet part of CI. M07 changes the CRC polynomial's feedback tap in both cores alike, which no test compares against an independent CRC, and M21 disables the write-back of a corrected image word, which the read-side ECC injection cannot show. |
 | Apply with a device read in flight | A device read answered but not yet committed when an apply halts the primary passes the apply's wait. A region change can then make its replay after a later rollback a second device read. Found by the epoch-protocol model only. |
 | Device load corrupted during replay | Replayed device loads are answered from the log without the checker comparison, so a second fault in such a load is a replay divergence and ends in safe state. |
 | Dropped replayed interrupt | If the dropped interrupt's instruction index is a device load in the correct run, the load's replay request does not match and ends in safe state. |

@@ -89,7 +89,7 @@ module bya_stagger_fv
     expected_rest.halt = 1'b0;
   end
 
-  // The first and last cycle of a forced halt are left open by the contract
+  // The first and last cycle of a forced halt are left open by the specification
   always_comb begin
     if (rst_ni) begin
       assert (!first_q || stg_pri_core_in_q_o == '0);

@@ -37,8 +37,8 @@ raise the safe-state (feathering) request.
 
 ## Features
 
-- Lockstep port with eight rules for the cores, specified in the interface
-  specification (doc/interface.rst, section 3).
+- Lockstep port with eight rules for the cores, specified in the
+  Biya-DCLS Interface Specification (section 3, Lockstep port).
 - Stagger line of 32 entries with a run-time D of 1 to 32 for the whole input
   bundle, including halt, readies and interrupts.
 - CRC-64 signature per core of every commit beat, a three-entry sync-point
@@ -81,7 +81,8 @@ The mutant shares of the store checkpoint FIFO and of the recovery manager
 are in CI because every one of their mutants is killed. The other units'
 shares have survivors (known issues) and run only by hand.
 
-The tools behind each step and their versions are listed in tools/README.rst.
+The tools behind each step and their versions are listed in the tools/
+folder (Tools of the flow, sections 1 and 2).
 
 ## Test programs
 

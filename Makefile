@@ -10,7 +10,9 @@ TOP        := bya_dcls
 RTL_F      := rtl/bya_dcls.f
 CHK_F      := rtl/bya_dcls_chk.f
 TB_F       := dv/tb/bya_tb.f
-TOP_TESTS  := dv/tests/top_tests.list
+TOP_LISTS  := dv/tests/top_tests.list dv/tests/top_tests_devread.list \
+              dv/tests/top_tests_regs.list dv/tests/top_tests_campaign.list
+TOP_TESTS  := $(BUILD)/top_tests.list
 KNOWN      := dv/tests/known_failures.list
 UNITS      := sync_ctrl store_fifo
 
@@ -70,7 +72,11 @@ elab:
 # ============================================================================
 # Tests
 # ============================================================================
-test: test-build
+$(TOP_TESTS): $(TOP_LISTS)
+	@mkdir -p $(BUILD)
+	cat $(TOP_LISTS) > $@
+
+test: test-build $(TOP_TESTS)
 	@rc=0; \
 	for unit in $(UNITS); do \
 	  dv/scripts/run_tests.sh unit-$$unit-verilator dv/unit/$$unit/tests.list $(KNOWN) \
@@ -94,7 +100,7 @@ test-build:
 	done
 
 # Same lists on the simulator, four-state from X
-test-sim:
+test-sim: $(TOP_TESTS)
 	@rc=0; \
 	for unit in $(UNITS); do \
 	  dv/scripts/run_tests.sh unit-$$unit-$(SIM_NAME) dv/unit/$$unit/tests.list $(KNOWN) \

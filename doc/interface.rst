@@ -217,7 +217,8 @@ is closed between two beats of one instruction.
    Interrupt entry                 The instruction is a trap entry taken for an interrupt
    High water                      The store FIFO holds 48 entries or the replay log 192
    Forced (at the last instruction) A store waits for a FIFO slot, a device-class load waits on an
-                                   unconfirmed store or on log space, a parameter apply is
+                                   unconfirmed store or on log space, a checked read waits for
+                                   its older instructions to be confirmed, a parameter apply is
                                    pending, or a rollback or escalation starts
    =============================== ===============================================================
 
@@ -279,21 +280,34 @@ leave in either order on AXI, because the load's bytes are forwarded.
 
 An address is device-class when it lies in the device region or in the
 actuator region (``(addr & MASK) == BASE``). A device-class load is never
-forwarded. It is issued on AR with its own address and size only when all of
-the following hold:
+forwarded and always logged, with its data, before the core gets its
+response. Every device-class load waits until every older store to a
+device-class address has received its B response, so a device sees its reads
+and writes in program order, and until the replay log has a free entry. If
+one of those stores is unconfirmed, the open epoch is closed at once.
 
-* every older store to a device-class address has received its B response,
-  so a device sees its reads and writes in program order;
-* the replay log has a free entry;
-* the checker has presented a data request for the same instruction index
-  with the same address and size.
+How the read is then issued depends on the speculative-read window
+(``(addr & SPEC_MASK) == SPEC_BASE`` with SPEC_EN set, disabled after
+reset).
 
-A difference in the third condition, or no checker request within D + 16
-cycles, is a fault event (cause DEVREQ) and no read is issued. This keeps a
-transient fault ahead of a device read from reaching the device, so it is
-corrected by an ordinary rollback. The check costs about D cycles per device
-read. Each device-class read is logged, with its data, before the core gets
-its response.
+* A device-class load inside the window is a speculative read. It is issued
+  at once, without waiting for the checker. Its address and data are folded
+  into both signatures, so a faulty address is found at the sync point.
+* Every other device-class load is a checked read. The open epoch is closed
+  before it as a forced sync point. It is issued only when every older
+  instruction is in a confirmed epoch and the checker has presented a data
+  request for the same instruction index with the same address and size. A
+  difference in the checker's request, or no checker request within D + 16
+  cycles of the primary's, is a fault event (cause DEVREQ) and no read is
+  issued. A checked read costs about D + 5 stall cycles.
+
+The window is a contract with software. A faulty run can read a register in
+the window before the fault is detected, and after the rollback the corrected
+run reads it again. Only registers whose read has no side effect (latched
+samples, status that does not clear on read) may be placed in the window. A
+register whose read has a side effect (a FIFO pop, a counter that clears on
+read) must stay outside it, and is then read exactly once, by a run whose
+every older instruction was confirmed.
 
 5.4 Stores
 ----------
@@ -332,7 +346,7 @@ gives the same map.
    0x008   CTRL               WO   0              [0] APPLY, [1] CLR_FAULT, [2] CLR_COUNTERS, [3] CLR_WERR
    0x00C   STATUS             RO   --             [0] safe state, [1] recovery, [2] replay, [3] apply
                                                   pending, [4] fault valid, [5] write error, [6] idle,
-                                                  [9:8] unconfirmed epochs
+                                                  [7] replay difference, [9:8] unconfirmed epochs
    0x010   DELAY              RW   8              [5:0] D, 1 to 32
    0x014   INTERVAL           RW   256            [16:0] 16 to 65,536
    0x018   DEV_BASE           RW   0x4000_0000    Device region base
@@ -344,7 +358,10 @@ gives the same map.
    0x030   WATCHDOG           RW   4096           [19:0] cycles, 64 or more
    0x034   ECC_INJECT         RW   0              [6:0] word, [13:8] bit a, [21:16] bit b, [24] double,
                                                   [31] armed
-   0x050   ACT_DELAY ...      RO   as above       Active copies of 0x010 to 0x030 at offset + 0x40
+   0x038   SPEC_BASE          RW   0              [31:2] speculative-read window base, [0] SPEC_EN
+   0x03C   SPEC_MASK          RW   0              Speculative-read window mask, bits [1:0] zero
+   0x050   ACT_DELAY ...      RO   as above       Active copies of 0x010 to 0x030 and of 0x038 and
+                                                  0x03C at offset + 0x40
    0x080   FAULT_CAUSE        RO   0              [3:0] cause, [9:8] epoch, [31] valid
    0x084   FAULT_INSTR_IDX    RO   0              Index of the first instruction of the failed epoch
    0x088   FAULT_PC           RO   0              PC of that instruction
@@ -362,15 +379,20 @@ gives the same map.
    0x0CC   CONFIRMED_EPOCHS   RO   0              Confirmed epochs
    0x0D0   ROLLBACKS          RO   0              Rollbacks started
    0x0D4   ECC_CORRECTED      RO   0              Image words corrected during restores
+   0x0D8   REPLAY_DIFFS       RO   0              Replays ended by a difference
    ======= ================== ==== ============== =========================================================
 
 A data request is held by the block while a store waits for a FIFO slot, or
-while a device-class load waits for older device-class stores, for log space
-or for the checker's matching request. Waits on the AXI bus itself are not
-counted.
+while a device-class load waits for older device-class stores, for log space,
+for its older instructions to be confirmed, for the checker's matching
+request or for a pending apply. Waits on the AXI bus itself are not counted.
+CLR_COUNTERS clears the counters from CYCLES_LO to REPLAY_DIFFS and
+STATUS[7]. STATUS[7] is set when a replay ends at a difference (section 8).
 
 A region mask must be a contiguous run of ones from bit 31 and the base must
-have no bit set outside the mask. Other values are refused.
+have no bit set outside the mask. SPEC_MASK must in addition have bits [1:0]
+clear, and SPEC_BASE bits [31:2] must have no bit set outside SPEC_MASK, with
+bit 1 clear. Other values are refused.
 
 7.2 Fault causes
 ----------------
@@ -385,7 +407,7 @@ have no bit set outside the mask. Other values are refused.
    3    WATCHDOG          The primary made no progress while owed nothing
    4    CHECKER_AHEAD     The checker's instruction count passed the primary's
    5    DEVREQ            The checker's device request differs or is missing
-   6    REPLAY            Replay divergence (unrecoverable)
+   6    REPLAY            Not used; a replay difference is not a fault event (section 8)
    7    ECC               Uncorrectable image word during a restore (unrecoverable)
    8    BUDGET            Retry budget exceeded
    ==== ================= ============================================================
@@ -399,48 +421,88 @@ controller, memory path and replay log, in that order.
 7.3 Parameter apply
 -------------------
 
-Parameter writes go to shadow registers. Writing CTRL.APPLY closes the open
-epoch, halts the primary, waits until recovery has ended, every replayed entry
-has been consumed, every epoch is confirmed, nothing is owed to the primary
-and the checker has seen every input the primary saw. It then loads the
-shadows into the active copies, refills the stagger line for the new D and
-releases the primary. A fault during an apply aborts it, and it restarts once
-recovery has ended. STATUS.apply pending is high until the load.
+Parameter writes go to shadow registers. Writing CTRL.APPLY sets STATUS.apply
+pending. From then on a new device-class request is accepted but held before
+AR, while a device-class read already issued is answered and its load
+commits. The block then closes the open epoch, halts the primary and waits
+until recovery has ended, replay has ended, every epoch is confirmed,
+nothing but the held request is owed to the primary and the checker has seen
+every input the primary saw. It then loads the shadows into the active
+copies, refills the stagger line for the new D and releases the primary. A
+held request is classified again under the new regions and window, and goes
+on as any new request. An apply written during recovery or replay waits for
+their end. A fault during an apply aborts it, and it restarts once recovery
+has ended. STATUS.apply pending is high until the load.
 
 8 Rollback and escalation
 =========================
+
+8.1 Rollback
+------------
 
 On a fault event the block halts both cores, discards every unconfirmed
 store, signature and register delta, streams the 84 golden words into both
 restore ports in parallel (one word per cycle, SECDED-corrected on the way),
 refills the stagger line with halt entries and releases the primary. The
 checker restarts exactly D cycles later. The restore completes within 128
-cycles of the fault event. Device reads and interrupt entries logged since
-the last confirmed point are replayed exactly, so no device is read twice.
-Live interrupts are masked until the replay has been consumed.
+cycles of the fault event.
 
-Replay follows three rules beyond exact repetition:
+8.2 Replay
+----------
 
-* A replayed interrupt is presented with the primary halted just before the
-  recorded instruction. If the core commits that instruction instead of a
-  trap entry, because its restored state does not enable the interrupt, the
-  entry is dropped and the live line decides afterwards. This is not a
-  divergence, because the faulty run may have taken an interrupt that the
-  correct run cannot take.
-* A WFI that ends without a trap is logged with the interrupt lines that
+The replay log holds device reads and interrupt entries with the instruction
+index at which the primary consumed them. An entry belongs to the epoch of
+its consuming instruction. A device read whose instruction had not committed
+when the rollback started stays in the log, pending or completed, and is
+replayed as well. After a rollback, replay starts at the oldest entry whose
+instruction index is at or after the restored index. Older entries are
+freed, because the restored core has already passed them. Live interrupts
+are masked while replay lasts. Replayed entries stay in the log as entries of
+the re-executed epochs, so a second rollback replays them again.
+
+* A device load that matches the next device entry on instruction index,
+  address and size is answered from the log without an AXI read, after R
+  returns if it has not yet.
+* An interrupt entry is presented with the primary halted just before the
+  recorded instruction, so the trap is taken at the same instruction.
+* A WFI that ended without a trap is logged with the interrupt lines that
   woke it. In replay those lines are presented from the WFI's commit until
   the core's next commit, so the core wakes at the same point.
-* A device load whose index, address, size or kind differs from the log's
-  next device entry, or a device entry that is passed without being
-  consumed, is a replay divergence.
+
+Replay ends when every entry has been consumed, or at the first difference
+between the re-execution and the log. These are differences:
+
+* a device load whose instruction index, address or size differs from the
+  next device entry;
+* a device or interrupt entry whose instruction index passes without being
+  consumed;
+* an interrupt entry that the restored core does not take, because it
+  commits the recorded instruction instead of a trap entry;
+* a WFI commit with no WFI entry at its index and no interrupt entry at the
+  next index;
+* a device-class store commit while entries remain.
+
+The faulty run may have diverged before some of its logged entries, so a
+difference is expected and is recovered. At the difference the differing
+entry and every younger entry are discarded, live interrupts are unmasked,
+and the load and every later device read are issued as in normal operation.
+The difference increments REPLAY_DIFFS and sets STATUS[7]. It is not a fault
+event and never raises safe state by itself. Only entries of reads in the
+speculative-read window can come from a faulty run, so only side-effect-free
+registers are ever read twice. If the re-execution is itself faulty, the
+signature compare or the checked-read compare finds it as a fault during
+recovery.
+
+8.3 Escalation
+--------------
 
 At most RETRY_BUDGET rollbacks are allowed per RETRY_WINDOW cycles.
 ``safe_state_o`` is raised within 8 cycles of a fault event that would exceed
-the budget, an uncorrectable image word, a replay divergence, or any fault
-during recovery. Recovery lasts from the fault event until the first epoch
-after the restore is confirmed. In safe state both cores stay halted, no new
-AXI transfer starts, transfers already started complete, and the request
-holds until reset.
+the budget, an uncorrectable image word, or any fault during recovery.
+Recovery lasts from the fault event until the first epoch after the restore
+is confirmed. In safe state both cores stay halted, no new AXI transfer
+starts, transfers already started complete, and the request holds until
+reset.
 
 9 Reset
 =======

@@ -103,6 +103,8 @@ module bya_dcls
   logic                            sync_rcv_idle_q;
   logic               [       1:0] sync_rcv_unconfirmed_q;
   logic                            sync_rcv_stall_q;
+  logic                            sync_mem_confirmed_q;
+  logic                            sync_mem_apply_hold_q;
 
   bya_mem_status_t                 mem_sync_status_q;
   bya_fault_t                      mem_rcv_fault_q;
@@ -119,6 +121,7 @@ module bya_dcls
   logic                            log_sync_irq_halt_d;
   logic                            log_all_replay_active_q;
   bya_fault_t                      log_rcv_fault_q;
+  logic                            log_rcv_diff_q;
 
   logic                            ckpt_sync_merge_busy_q;
   logic                            ckpt_rcv_restore_done_q;
@@ -199,7 +202,9 @@ module bya_dcls
       .sync_rcv_apply_load_d_o (sync_rcv_apply_load_d),
       .sync_rcv_idle_q_o       (sync_rcv_idle_q),
       .sync_rcv_unconfirmed_q_o(sync_rcv_unconfirmed_q),
-      .sync_rcv_stall_q_o      (sync_rcv_stall_q)
+      .sync_rcv_stall_q_o      (sync_rcv_stall_q),
+      .sync_mem_confirmed_q_o  (sync_mem_confirmed_q),
+      .sync_mem_apply_hold_q_o (sync_mem_apply_hold_q)
   );
 
   // ==========================================================================
@@ -218,6 +223,8 @@ module bya_dcls
       .sync_mem_epoch_q_i    (sync_mem_epoch_q),
       .sync_mem_pri_idx_q_i  (sync_all_pri_idx_q),
       .sync_mem_chk_idx_q_i  (sync_mem_chk_idx_q),
+      .sync_mem_confirmed_q_i(sync_mem_confirmed_q),
+      .sync_mem_apply_hold_q_i(sync_mem_apply_hold_q),
       .sig_mem_confirm_q_i   (sig_all_confirm_q),
       .rcv_mem_ctl_q_i       (rcv_all_ctl_q),
       .log_mem_full_q_i      (log_mem_full_q),
@@ -287,6 +294,7 @@ module bya_dcls
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .irq_i                    (irq_i),
+      .cfg_i                    (rcv_all_cfg_q),
       .pri_log_commit_i         (pri_commit_i),
       .sig_log_commit_q_i       (sig_all_pri_commit_q),
       .sig_log_close_q_i        (sig_all_close_q),
@@ -303,7 +311,8 @@ module bya_dcls
       .log_mem_replay_q_o       (log_mem_replay_q),
       .log_mem_rsp_q_o          (log_mem_rsp_q),
       .log_all_replay_active_q_o(log_all_replay_active_q),
-      .log_rcv_fault_q_o        (log_rcv_fault_q)
+      .log_rcv_fault_q_o        (log_rcv_fault_q),
+      .log_rcv_diff_q_o         (log_rcv_diff_q)
   );
 
   // ==========================================================================
@@ -327,6 +336,7 @@ module bya_dcls
       .sync_rcv_fault_q_i        (sync_rcv_fault_q),
       .mem_rcv_fault_q_i         (mem_rcv_fault_q),
       .log_rcv_fault_q_i         (log_rcv_fault_q),
+      .log_rcv_diff_q_i          (log_rcv_diff_q),
       .sig_rcv_confirm_q_i       (sig_all_confirm_q),
       .sync_rcv_oldest_q_i       (sync_rcv_oldest_q),
       .sync_rcv_apply_load_d_i   (sync_rcv_apply_load_d),

@@ -64,6 +64,9 @@ package bya_pkg;
   localparam logic [RETRY_W-1:0] RETRY_BUDGET_RESET = RETRY_W'(3);
   localparam logic [WINDOW_W-1:0] RETRY_WINDOW_RESET = WINDOW_W'(1_000_000);
   localparam logic [WDOG_W-1:0] WATCHDOG_RESET = WDOG_W'(4096);
+  localparam logic SPEC_EN_RESET = 1'b0;
+  localparam logic [ADDR_W-1:0] SPEC_BASE_RESET = 32'h0000_0000;
+  localparam logic [ADDR_W-1:0] SPEC_MASK_RESET = 32'h0000_0000;
 
   localparam logic [XLEN-1:0] RESET_PC = 32'h8000_0000;
   localparam logic [XLEN-1:0] MISA_RESET = 32'h4000_1120;
@@ -221,6 +224,9 @@ package bya_pkg;
     logic [RETRY_W-1:0]  retry_budget;
     logic [WINDOW_W-1:0] retry_window;
     logic [WDOG_W-1:0]   watchdog;
+    logic                spec_en;
+    logic [ADDR_W-1:0]   spec_base;
+    logic [ADDR_W-1:0]   spec_mask;
   } bya_cfg_t;
 
   localparam bya_cfg_t CFG_RESET = '{
@@ -232,7 +238,10 @@ package bya_pkg;
       act_mask: ACT_MASK_RESET,
       retry_budget: RETRY_BUDGET_RESET,
       retry_window: RETRY_WINDOW_RESET,
-      watchdog: WATCHDOG_RESET
+      watchdog: WATCHDOG_RESET,
+      spec_en: SPEC_EN_RESET,
+      spec_base: SPEC_BASE_RESET,
+      spec_mask: SPEC_MASK_RESET
   };
 
   // ECC error injection, applied once when the sequencer reads the word
@@ -253,6 +262,8 @@ package bya_pkg;
     logic                                  store_wait;
     logic                                  devload_wait_unconf;
     logic                                  devload_wait_log;
+    logic                                  devload_wait_confirm;
+    logic                                  device_busy;
     logic                                  high_water;
     logic                                  owed;
     logic [$clog2(STORE_FIFO_DEPTH+1)-1:0] count;
@@ -272,9 +283,11 @@ package bya_pkg;
     logic [DATA_W-1:0] data;
   } bya_devread_done_t;
 
-  // Replayed device load answer toward the memory path
+  // Replayed device load answer toward the memory path; a miss ends replay
+  // and leaves the load to be issued as in normal operation
   typedef struct packed {
     logic              valid;
+    logic              miss;
     logic              err;
     logic [DATA_W-1:0] data;
   } bya_replay_rsp_t;
@@ -297,6 +310,11 @@ package bya_pkg;
   function automatic logic in_region(logic [ADDR_W-1:0] addr, logic [ADDR_W-1:0] base,
                                      logic [ADDR_W-1:0] mask);
     return (addr & mask) == base;
+  endfunction
+
+  function automatic logic in_spec_window(logic [ADDR_W-1:0] addr, logic enable,
+                                          logic [ADDR_W-1:0] base, logic [ADDR_W-1:0] mask);
+    return enable && in_region(addr, base, mask);
   endfunction
 
 endpackage

@@ -22,6 +22,7 @@ module bya_recovery
     input  bya_fault_t                        sync_rcv_fault_q_i,
     input  bya_fault_t                        mem_rcv_fault_q_i,
     input  bya_fault_t                        log_rcv_fault_q_i,
+    input  logic                              log_rcv_diff_q_i,
     input  bya_epoch_event_t                  sig_rcv_confirm_q_i,
     input  bya_epoch_info_t                   sync_rcv_oldest_q_i,
     input  logic                              sync_rcv_apply_load_d_i,

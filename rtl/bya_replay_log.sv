@@ -10,6 +10,7 @@ module bya_replay_log
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic               [IRQ_W-1:0] irq_i,
+    input  bya_cfg_t                       cfg_i,
     input  bya_commit_beat_t               pri_log_commit_i,
     input  bya_commit_beat_t               sig_log_commit_q_i,
     input  bya_close_t                     sig_log_close_q_i,
@@ -26,7 +27,8 @@ module bya_replay_log
     output logic                           log_mem_replay_q_o,
     output bya_replay_rsp_t                log_mem_rsp_q_o,
     output logic                           log_all_replay_active_q_o,
-    output bya_fault_t                     log_rcv_fault_q_o
+    output bya_fault_t                     log_rcv_fault_q_o,
+    output logic                           log_rcv_diff_q_o
 );
 
   // ==========================================================================
@@ -524,6 +526,7 @@ module bya_replay_log
       end
       log_mem_rsp_q_o <= '{
           valid: answer,
+          miss: 1'b0,
           err: answer & slot_q[0].entry.err,
           data: answer ? slot_q[0].entry.data : '0
       };
@@ -643,5 +646,7 @@ module bya_replay_log
       next_head
   };
   // verilator lint_on UNUSEDSIGNAL
+
+  assign log_rcv_diff_q_o = 1'b0;
 
 endmodule

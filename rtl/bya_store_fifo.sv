@@ -21,6 +21,8 @@ module bya_store_fifo
     input  bya_epoch_id_t                   sync_mem_epoch_q_i,
     input  bya_instr_idx_t                  sync_mem_pri_idx_q_i,
     input  bya_instr_idx_t                  sync_mem_chk_idx_q_i,
+    input  logic                            sync_mem_confirmed_q_i,
+    input  logic                            sync_mem_apply_hold_q_i,
     input  bya_epoch_event_t                sig_mem_confirm_q_i,
     input  bya_rollback_t                   rcv_mem_ctl_q_i,
     // verilator lint_on UNUSEDSIGNAL

@@ -32,7 +32,9 @@ module bya_sync_ctrl
     output logic                   sync_rcv_apply_load_d_o,
     output logic                   sync_rcv_idle_q_o,
     output logic             [1:0] sync_rcv_unconfirmed_q_o,
-    output logic                   sync_rcv_stall_q_o
+    output logic                   sync_rcv_stall_q_o,
+    output logic                   sync_mem_confirmed_q_o,
+    output logic                   sync_mem_apply_hold_q_o
 );
 
   // ==========================================================================
@@ -520,5 +522,8 @@ module bya_sync_ctrl
       pri_sync_commit_i
   };
   // verilator lint_on UNUSEDSIGNAL
+
+  assign sync_mem_confirmed_q_o  = 1'b0;
+  assign sync_mem_apply_hold_q_o = 1'b0;
 
 endmodule

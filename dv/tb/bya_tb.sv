@@ -821,6 +821,9 @@ module bya_tb;
   endfunction
 
   `include "bya_tb_tests.svh"
+  `include "bya_tb_tests_devread.svh"
+  `include "bya_tb_tests_regs.svh"
+  `include "bya_tb_tests_campaign.svh"
 
   endclass
 

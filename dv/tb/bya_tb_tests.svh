@@ -1623,6 +1623,12 @@
       "stall_counter_d32_i16":       test_stall_counter("pitch_main", 32, 16);
       "stall_counter_store_wait":    test_stall_counter("store_backlog", 32, 16);
       "axi_device_read_error":       test_axi_device_read_error();
-      default:                tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_test_devread(name, found);
+        if (!found) run_test_regs(name, found);
+        if (!found) run_test_campaign(name, found);
+        if (!found) tb_error($sformatf("unknown test %s", name));
+      end
     endcase
   endtask

@@ -824,6 +824,7 @@ module bya_tb;
   `include "bya_tb_tests_devread.svh"
   `include "bya_tb_tests_regs.svh"
   `include "bya_tb_tests_campaign.svh"
+  `include "bya_tb_tests_closure.svh"
 
   endclass
 

@@ -1628,6 +1628,7 @@
         run_test_devread(name, found);
         if (!found) run_test_regs(name, found);
         if (!found) run_test_campaign(name, found);
+        if (!found) run_test_closure(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase

@@ -36,6 +36,8 @@ package bya_tb_pkg;
   localparam logic [11:0] REG_RETRY_WINDOW     = 12'h02C;
   localparam logic [11:0] REG_WATCHDOG         = 12'h030;
   localparam logic [11:0] REG_ECC_INJECT       = 12'h034;
+  localparam logic [11:0] REG_SPEC_BASE        = 12'h038;
+  localparam logic [11:0] REG_SPEC_MASK        = 12'h03C;
   localparam logic [11:0] REG_ACTIVE_OFFSET    = 12'h040;
   localparam logic [11:0] REG_FAULT_CAUSE      = 12'h080;
   localparam logic [11:0] REG_FAULT_INSTR_IDX  = 12'h084;
@@ -53,6 +55,7 @@ package bya_tb_pkg;
   localparam logic [11:0] REG_CONFIRMED_EPOCHS = 12'h0CC;
   localparam logic [11:0] REG_ROLLBACKS        = 12'h0D0;
   localparam logic [11:0] REG_ECC_CORRECTED    = 12'h0D4;
+  localparam logic [11:0] REG_REPLAY_DIFFS     = 12'h0D8;
 
   localparam logic [31:0] CTRL_APPLY        = 32'h1;
   localparam logic [31:0] CTRL_CLR_FAULT    = 32'h2;
@@ -66,6 +69,7 @@ package bya_tb_pkg;
   localparam int unsigned STATUS_FAULT_VALID   = 4;
   localparam int unsigned STATUS_WRITE_ERROR   = 5;
   localparam int unsigned STATUS_IDLE          = 6;
+  localparam int unsigned STATUS_REPLAY_DIFF   = 7;
 
   // ==========================================================================
   // Operations of the sequence core

@@ -58,9 +58,16 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall rtl/lint/bya_waivers.vlt -f $(RTL_F) --top-module $(TOP)
 	$(VERILATOR) --lint-only -Wall rtl/lint/bya_waivers.vlt -f $(RTL_F) -f $(CHK_F) --top-module $(TOP)
 
+# Every slang warning fails the build except these rules:
+#   unused-package-parameter  the package also carries the image map and widths
+#                             that only the testbench, checkers and header read
+#   unused-but-set-net        nets named unused_* tie off inputs that are
+#                             deliberately ignored, such as the checker's fetches
+SLANG_WAIVE := -Wno-unused-package-parameter -Wno-unused-but-set-net
+
 lint-slang:
-	$(SLANG) -f $(RTL_F) --top $(TOP) -Weverything -Wno-unused-but-set-net
-	$(SLANG) -f $(RTL_F) -f $(CHK_F) --top $(TOP)
+	$(SLANG) -f $(RTL_F) --top $(TOP) -Weverything $(SLANG_WAIVE) -Werror
+	$(SLANG) -f $(RTL_F) -f $(CHK_F) --top $(TOP) -Weverything $(SLANG_WAIVE) -Werror
 
 # ============================================================================
 # Elaboration check

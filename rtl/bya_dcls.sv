@@ -129,6 +129,10 @@ module bya_dcls
   logic                            ckpt_rcv_ecc_fatal_q;
   logic                            ckpt_rcv_inject_done_q;
 
+  // Only the primary's fetches are served
+  wire unused_chk_fetch;
+  assign unused_chk_fetch = ^chk_fetch_req_i;
+
   // ==========================================================================
   // Primary input bundle, next value
   // ==========================================================================

@@ -62,7 +62,7 @@ package bya_pkg;
   localparam logic [ADDR_W-1:0] ACT_BASE_RESET = 32'h5000_0000;
   localparam logic [ADDR_W-1:0] ACT_MASK_RESET = 32'hFFFF_0000;
   localparam logic [RETRY_W-1:0] RETRY_BUDGET_RESET = RETRY_W'(3);
-  localparam logic [WINDOW_W-1:0] RETRY_WINDOW_RESET = WINDOW_W'(1_000_000);
+  localparam logic [WINDOW_W-1:0] RETRY_WINDOW_RESET = 32'd1_000_000;
   localparam logic [WDOG_W-1:0] WATCHDOG_RESET = WDOG_W'(4096);
   localparam logic SPEC_EN_RESET = 1'b0;
   localparam logic [ADDR_W-1:0] SPEC_BASE_RESET = 32'h0000_0000;

@@ -3,9 +3,6 @@
 // ============================================================================
 `verilator_config
 
-// Only the primary's fetches are served; the checker's fetch port exists for symmetry of the lockstep port
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bya_dcls.sv" -match "*chk_fetch_req_i*"
-
 // The commit beat field name collides only with a C++ word in the generated model
 lint_off -rule SYMRSVDWORD -file "*rtl/bya_pkg.sv" -match "*interrupt*"
 

@@ -45,6 +45,7 @@ module bya_stagger
   // Delay setting
   // ==========================================================================
   logic [DELAY_W-1:0] delay_clamped;
+  logic [DELAY_W-1:0] delay_less;
   logic [    PTR_W:0] delay_lag;
   logic               delay_bypass;
   logic               preload;
@@ -60,8 +61,9 @@ module bya_stagger
     end
   end
 
-  assign delay_lag    = (PTR_W + 1)'(delay_clamped - DELAY_W'(1));
-  assign delay_bypass = (delay_clamped == DELAY_W'(1));
+  assign delay_less   = delay_clamped - 1'b1;
+  assign delay_lag    = delay_less[PTR_W:0];
+  assign delay_bypass = (delay_clamped == DELAY_W'(1'b1));
   assign preload      = rcv_stg_preload_i | sync_stg_preload_i;
 
   // ==========================================================================
@@ -76,7 +78,7 @@ module bya_stagger
   ptr_t           read_ptr_d;
   logic [PTR_W:0] read_base;
 
-  assign write_ptr_d = (write_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : write_ptr_q + PTR_W'(1);
+  assign write_ptr_d = (write_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
   assign read_base   = {1'b0, write_ptr_d};
 
   always_comb begin
@@ -107,7 +109,7 @@ module bya_stagger
   logic         [DEPTH-1:0] line_write;
 
   always_comb begin
-    for (int i = 0; i < int'(DEPTH); i++) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
       line_write[i] = (write_ptr_q == PTR_W'(i));
     end
   end

@@ -65,6 +65,7 @@ module bya_state_ckpt
   slot_count_t                             slot_closed_d;
   // Epoch of each closed slot, read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
+  (* maybe_unused *)
   logic        [SLOTS-1:0][EPOCH_ID_W-1:0] slot_epoch_q;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -249,7 +250,9 @@ module bya_state_ckpt
 
   // Sequencer state for the bound checker only
   // verilator lint_off UNUSEDSIGNAL
+  (* maybe_unused *)
   logic         restore_busy;
+  (* maybe_unused *)
   logic         restore_read;
   // verilator lint_on UNUSEDSIGNAL
 

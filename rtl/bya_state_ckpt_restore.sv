@@ -50,7 +50,7 @@ module bya_state_ckpt_restore
   always_comb begin
     state_d = state_q;
     read_go = 1'b0;
-    unique case (state_q)
+    case (state_q)
       RESTORE_IDLE: begin
         if (start_accept) begin
           read_go = !merge_pending_i;
@@ -80,7 +80,7 @@ module bya_state_ckpt_restore
     end else begin
       state_q <= state_d;
       if (read_go) begin
-        read_index_q <= read_last ? '0 : read_index_q + IMAGE_IDX_W'(1);
+        read_index_q <= read_last ? '0 : read_index_q + 1'b1;
       end
     end
   end

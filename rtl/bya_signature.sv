@@ -27,12 +27,13 @@ module bya_signature
     output bya_fault_t       sig_rcv_fault_q_o
 );
 
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam bya_sig_t SIG_INIT = '1;
 
-  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [DEPTH-1:0] slot_t;
   typedef logic [COUNT_W-1:0] count_t;
+
+  localparam slot_t SLOT_FIRST = slot_t'(1'b1);
 
   logic flush;
   logic hold_confirm;
@@ -98,27 +99,40 @@ module bya_signature
   // ==========================================================================
   // Sync-point FIFO
   // ==========================================================================
+  // Slots are selected one-hot, so that no read index can pass the end of the array
   bya_sync_entry_t [DEPTH-1:0] fifo_q;
   bya_sync_entry_t             fifo_push_entry;
   bya_sync_entry_t             fifo_head;
-  ptr_t                        fifo_write_ptr_q;
-  ptr_t                        fifo_read_ptr_q;
+  slot_t                       fifo_write_sel_q;
+  slot_t                       fifo_read_sel_q;
   count_t                      fifo_count_q;
   count_t                      fifo_count_d;
   logic                        fifo_push;
   logic                        fifo_pop;
   logic                        fifo_head_valid;
 
+  function automatic slot_t next_slot(slot_t sel);
+    return (sel << 1) | (sel >> (DEPTH - 1));
+  endfunction
+
   // A close decided in the flush cycle belongs to the discarded epochs
   assign fifo_push       = close_q.valid & ~flush & ~flush_q;
-  assign fifo_head       = fifo_q[fifo_read_ptr_q];
   assign fifo_head_valid = (fifo_count_q != '0);
 
   assign fifo_push_entry = '{signature: pri_sig_after, count: close_q.count, epoch: close_q.epoch};
 
+  always_comb begin
+    fifo_head = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (fifo_read_sel_q[i]) begin
+        fifo_head = fifo_q[i];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < int'(DEPTH); i++) begin
-      if (fifo_push && (fifo_write_ptr_q == PTR_W'(i))) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (fifo_push && fifo_write_sel_q[i]) begin
         fifo_q[i] <= fifo_push_entry;
       end
     end
@@ -127,29 +141,27 @@ module bya_signature
   always_comb begin
     fifo_count_d = fifo_count_q;
     if (fifo_push && !fifo_pop) begin
-      fifo_count_d = fifo_count_q + COUNT_W'(1);
+      fifo_count_d = fifo_count_q + 1'b1;
     end else if (fifo_pop && !fifo_push) begin
-      fifo_count_d = fifo_count_q - COUNT_W'(1);
+      fifo_count_d = fifo_count_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fifo_write_ptr_q <= '0;
-      fifo_read_ptr_q  <= '0;
+      fifo_write_sel_q <= SLOT_FIRST;
+      fifo_read_sel_q  <= SLOT_FIRST;
       fifo_count_q     <= '0;
     end else if (flush) begin
-      fifo_write_ptr_q <= '0;
-      fifo_read_ptr_q  <= '0;
+      fifo_write_sel_q <= SLOT_FIRST;
+      fifo_read_sel_q  <= SLOT_FIRST;
       fifo_count_q     <= '0;
     end else begin
       if (fifo_push) begin
-        fifo_write_ptr_q <= (fifo_write_ptr_q == PTR_W'(DEPTH - 1)) ? '0 :
-            fifo_write_ptr_q + PTR_W'(1);
+        fifo_write_sel_q <= next_slot(fifo_write_sel_q);
       end
       if (fifo_pop) begin
-        fifo_read_ptr_q <= (fifo_read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 :
-            fifo_read_ptr_q + PTR_W'(1);
+        fifo_read_sel_q <= next_slot(fifo_read_sel_q);
       end
       fifo_count_q <= fifo_count_d;
     end
@@ -207,7 +219,7 @@ module bya_signature
       chk_count_inc_q <= ICOUNT_W'(1);
     end else if (chk_last) begin
       chk_count_q     <= chk_count_inc_q;
-      chk_count_inc_q <= chk_count_inc_q + ICOUNT_W'(1);
+      chk_count_inc_q <= chk_count_inc_q + 1'b1;
     end
   end
 

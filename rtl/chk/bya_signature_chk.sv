@@ -24,6 +24,8 @@ module bya_signature_chk
     input bya_fault_t                             sig_rcv_fault_q_o,
     // Internal state
     input logic             [$clog2(DEPTH+1)-1:0] fifo_count_q,
+    input logic             [          DEPTH-1:0] fifo_write_sel_q,
+    input logic             [          DEPTH-1:0] fifo_read_sel_q,
     input logic                                   fifo_push,
     input logic                                   fifo_pop,
     input logic                                   fifo_head_valid,
@@ -97,6 +99,13 @@ module bya_signature_chk
   a_fifo_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fifo_push && (fifo_count_q == COUNT_W'(DEPTH)) |-> fifo_pop);
+
+  logic fifo_select_onehot;
+
+  assign fifo_select_onehot = $onehot(fifo_write_sel_q) && $onehot(fifo_read_sel_q);
+
+  a_fifo_select_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_select_onehot);
 
   a_fifo_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_pop |-> fifo_head_valid);
@@ -266,6 +275,8 @@ bind bya_signature bya_signature_chk #(
     .sig_sync_chk_close_q_o(sig_sync_chk_close_q_o),
     .sig_rcv_fault_q_o     (sig_rcv_fault_q_o),
     .fifo_count_q          (fifo_count_q),
+    .fifo_write_sel_q      (fifo_write_sel_q),
+    .fifo_read_sel_q       (fifo_read_sel_q),
     .fifo_push             (fifo_push),
     .fifo_pop              (fifo_pop),
     .fifo_head_valid       (fifo_head_valid),

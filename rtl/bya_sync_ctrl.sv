@@ -47,8 +47,13 @@ module bya_sync_ctrl
   localparam bya_epoch_id_t CLOSED_EDGE = EPOCH_ID_W'(MAX_UNCONFIRMED - 1);
   localparam logic [STORE_CNT_W-1:0] STORE_LAST = STORE_CNT_W'(EPOCH_STORE_LIMIT - 1);
 
+  // device_busy is read from the third cycle after an apply is accepted, so that a device
+  // read issued on AR in the acceptance cycle, before the hold was seen, is in the status
+  localparam logic [DELAY_W-1:0] HOLD_SETTLE = DELAY_W'(2'd2);
+
   typedef enum logic [2:0] {
     APPLY_IDLE,
+    APPLY_HOLD,
     APPLY_CLOSE,
     APPLY_DRAIN,
     APPLY_SETTLE,
@@ -120,8 +125,8 @@ module bya_sync_ctrl
   assign confirm = sig_sync_confirm_q_i.valid;
 
   assign forced_close = mem_sync_status_q_i.store_wait | mem_sync_status_q_i.devload_wait_unconf |
-      mem_sync_status_q_i.devload_wait_log | apply_force | rcv_sync_ctl_q_i.halt_both |
-      rcv_sync_ctl_q_i.safe_state;
+      mem_sync_status_q_i.devload_wait_log | mem_sync_status_q_i.devload_wait_confirm |
+      apply_force | rcv_sync_ctl_q_i.halt_both | rcv_sync_ctl_q_i.safe_state;
   // Epoch counters are stale while the epoch is empty and are reloaded then, so that
   // none of them waits on close_d
   assign level_close = forced_close | (age_due_q & open_busy_q) | mem_sync_status_q_i.high_water |
@@ -429,21 +434,25 @@ module bya_sync_ctrl
   // ==========================================================================
   // Parameter apply
   // ==========================================================================
-  apply_state_e apply_state_d;
-  logic [DELAY_W-1:0] settle_d;
-  logic apply_abort;
-  logic apply_ready;
+  apply_state_e               apply_state_d;
+  logic         [DELAY_W-1:0] settle_d;
+  logic                       apply_abort;
+  logic                       apply_ready;
+  logic                       device_busy;
 
+  assign device_busy = mem_sync_status_q_i.device_busy;
   assign apply_abort = rcv_sync_ctl_q_i.recovery | rcv_sync_ctl_q_i.halt_both |
       rcv_sync_ctl_q_i.hold_confirm | rcv_sync_ctl_q_i.safe_state | sync_rcv_fault_q_o.valid;
   assign apply_ready = closed_q == '0 && !open_busy_q && !mem_sync_status_q_i.owed &&
-      !ckpt_sync_merge_busy_q_i;
+      !device_busy && !ckpt_sync_merge_busy_q_i && !log_sync_replay_q_i;
 
   // Halt only once the open epoch is empty, since a close never splits an instruction
   assign apply_force = apply_state_q == APPLY_CLOSE;
   assign halt_apply = (apply_force & (close_d | (~open_busy_q & ~beat_valid))) |
       apply_state_q == APPLY_DRAIN | apply_state_q == APPLY_SETTLE | apply_state_q == APPLY_LOAD;
 
+  // The hold state lets a device read already issued commit before the halt, because an
+  // answered load cannot commit under halt and the apply would then wait for it forever
   always_comb begin
     apply_state_d = apply_state_q;
     settle_d      = settle_q;
@@ -451,6 +460,14 @@ module bya_sync_ctrl
     case (apply_state_q)
       APPLY_IDLE: begin
         if (rcv_sync_apply_req_q_i && !log_sync_replay_q_i && !apply_abort) begin
+          apply_state_d = APPLY_HOLD;
+          settle_d      = HOLD_SETTLE;
+        end
+      end
+      APPLY_HOLD: begin
+        if (settle_q != '0) begin
+          settle_d = settle_q - 1'b1;
+        end else if (!device_busy) begin
           apply_state_d = APPLY_CLOSE;
         end
       end
@@ -477,11 +494,13 @@ module bya_sync_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      apply_state_q <= APPLY_IDLE;
-      settle_q      <= '0;
+      apply_state_q           <= APPLY_IDLE;
+      settle_q                <= '0;
+      sync_mem_apply_hold_q_o <= 1'b0;
     end else begin
-      apply_state_q <= apply_state_d;
-      settle_q      <= settle_d;
+      apply_state_q           <= apply_state_d;
+      settle_q                <= settle_d;
+      sync_mem_apply_hold_q_o <= apply_state_d != APPLY_IDLE;
     end
   end
 
@@ -489,15 +508,23 @@ module bya_sync_ctrl
   assign sync_stg_preload_d_o    = sync_rcv_apply_load_d_o;
 
   // ==========================================================================
-  // Status toward the recovery unit
+  // Status toward the recovery unit and the memory path
   // ==========================================================================
+  // Confirmed needs no close decision: any beat leaves an epoch unconfirmed, whether it
+  // closes one or not. It stays low in the cycle after a flush.
+  logic confirmed_d;
+
+  assign confirmed_d = ~beat_valid & ~open_busy_q & (open_id_q == oldest_id_d) & ~flush;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_rcv_idle_q_o        <= 1'b1;
       sync_rcv_unconfirmed_q_o <= '0;
+      sync_mem_confirmed_q_o   <= 1'b1;
     end else begin
       sync_rcv_idle_q_o        <= flush | ~unconf_nf;
       sync_rcv_unconfirmed_q_o <= 2'(closed_q) + 2'(open_busy_q);
+      sync_mem_confirmed_q_o   <= confirmed_d;
     end
   end
 
@@ -508,7 +535,8 @@ module bya_sync_ctrl
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
   // Registered primary beat, other cfg fields and bundle fields belong to other units
-  wire unused_inputs;
+  (* maybe_unused *)
+  logic unused_inputs;
   assign unused_inputs = ^{
       sig_sync_pri_commit_q_i,
       sig_sync_confirm_q_i.epoch,
@@ -522,8 +550,5 @@ module bya_sync_ctrl
       pri_sync_commit_i
   };
   // verilator lint_on UNUSEDSIGNAL
-
-  assign sync_mem_confirmed_q_o  = 1'b0;
-  assign sync_mem_apply_hold_q_o = 1'b0;
 
 endmodule

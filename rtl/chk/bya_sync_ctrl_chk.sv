@@ -16,6 +16,7 @@ module bya_sync_ctrl_chk
     input bya_mem_status_t        mem_sync_status_q_i,
     input logic                   ckpt_sync_merge_busy_q_i,
     input bya_rollback_t          rcv_sync_ctl_q_i,
+    input logic                   rcv_sync_apply_req_q_i,
     input logic                   sync_stg_halt_d_o,
     input logic                   sync_stg_preload_d_o,
     input bya_close_t             sync_sig_close_d_o,
@@ -23,6 +24,8 @@ module bya_sync_ctrl_chk
     input bya_fault_t             sync_rcv_fault_q_o,
     input logic                   sync_rcv_apply_load_d_o,
     input logic                   sync_rcv_idle_q_o,
+    input logic                   sync_mem_confirmed_q_o,
+    input logic                   sync_mem_apply_hold_q_o,
     input bya_epoch_id_t          oldest_id_q,
     input bya_epoch_id_t          closed_q,
     input logic                   open_busy_q,
@@ -30,7 +33,9 @@ module bya_sync_ctrl_chk
     input bya_icount_t            count_q,
     input logic             [2:0] store_cnt_q,
     input bya_instr_idx_t         pri_idx_q,
-    input bya_instr_idx_t         chk_cnt_q
+    input bya_instr_idx_t         chk_cnt_q,
+    input logic                   halt_apply,
+    input logic                   apply_abort
 );
 
   // ==========================================================================
@@ -54,6 +59,9 @@ module bya_sync_ctrl_chk
   logic        [2:0] unconfirmed;
   bya_icount_t       count_now;
   logic        [2:0] stores_now;
+  logic              confirm;
+  logic              device_busy;
+  logic              all_confirmed_next;
 
   assign beat_valid  = pri_sync_commit_i.valid;
   assign beat_last   = beat_valid & pri_sync_commit_i.last;
@@ -63,6 +71,13 @@ module bya_sync_ctrl_chk
   assign unconfirmed = {1'b0, closed_q} + {2'b00, open_busy_q};
   assign count_now   = open_busy_q ? count_q : '0;
   assign stores_now  = open_busy_q ? store_cnt_q : '0;
+  assign confirm     = sig_sync_confirm_q_i.valid;
+  assign device_busy = mem_sync_status_q_i.device_busy;
+
+  // Every instruction committed so far is in a confirmed epoch once this cycle ends
+  always_comb begin
+    all_confirmed_next = (closed_q - EPOCH_ID_W'(confirm)) == '0 && !open_busy_q && !beat_valid;
+  end
 
   // ==========================================================================
   // Halt latency
@@ -208,6 +223,62 @@ module bya_sync_ctrl_chk
       !mem_sync_status_q_i.owed && !ckpt_sync_merge_busy_q_i)
   else fail("a_apply_load_quiet");
 
+  a_apply_load_device_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sync_rcv_apply_load_d_o |-> !device_busy)
+  else fail("a_apply_load_device_idle");
+
+  a_apply_halt_device_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(halt_apply) |-> !device_busy)
+  else fail("a_apply_halt_device_idle");
+
+  // ==========================================================================
+  // Apply hold toward the memory path
+  // ==========================================================================
+  a_apply_hold_rise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      sync_mem_apply_hold_q_o
+  ) |-> $past(
+      rcv_sync_apply_req_q_i
+  ))
+  else fail("a_apply_hold_rise");
+
+  a_apply_hold_until_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sync_mem_apply_hold_q_o && !sync_rcv_apply_load_d_o && !apply_abort |=>
+      sync_mem_apply_hold_q_o)
+  else fail("a_apply_hold_until_load");
+
+  a_apply_load_under_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sync_rcv_apply_load_d_o |-> sync_mem_apply_hold_q_o)
+  else fail("a_apply_load_under_hold");
+
+  a_apply_hold_ends_at_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sync_rcv_apply_load_d_o |=> !sync_mem_apply_hold_q_o)
+  else fail("a_apply_hold_ends_at_load");
+
+  a_apply_halt_under_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_apply |-> sync_mem_apply_hold_q_o)
+  else fail("a_apply_halt_under_hold");
+
+  // ==========================================================================
+  // Confirmed output
+  // ==========================================================================
+  a_confirmed_after_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid |=> !sync_mem_confirmed_q_o)
+  else fail("a_confirmed_after_commit");
+
+  a_confirmed_only_if :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !all_confirmed_next |=> !sync_mem_confirmed_q_o)
+  else fail("a_confirmed_only_if");
+
+  a_confirmed_when_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      all_confirmed_next && !flush |=> sync_mem_confirmed_q_o)
+  else fail("a_confirmed_when_all");
+
 endmodule
 
 bind bya_sync_ctrl bya_sync_ctrl_chk u_sync_ctrl_chk (
@@ -220,6 +291,7 @@ bind bya_sync_ctrl bya_sync_ctrl_chk u_sync_ctrl_chk (
     .mem_sync_status_q_i     (mem_sync_status_q_i),
     .ckpt_sync_merge_busy_q_i(ckpt_sync_merge_busy_q_i),
     .rcv_sync_ctl_q_i        (rcv_sync_ctl_q_i),
+    .rcv_sync_apply_req_q_i  (rcv_sync_apply_req_q_i),
     .sync_stg_halt_d_o       (sync_stg_halt_d_o),
     .sync_stg_preload_d_o    (sync_stg_preload_d_o),
     .sync_sig_close_d_o      (sync_sig_close_d_o),
@@ -227,6 +299,8 @@ bind bya_sync_ctrl bya_sync_ctrl_chk u_sync_ctrl_chk (
     .sync_rcv_fault_q_o      (sync_rcv_fault_q_o),
     .sync_rcv_apply_load_d_o (sync_rcv_apply_load_d_o),
     .sync_rcv_idle_q_o       (sync_rcv_idle_q_o),
+    .sync_mem_confirmed_q_o  (sync_mem_confirmed_q_o),
+    .sync_mem_apply_hold_q_o (sync_mem_apply_hold_q_o),
     .oldest_id_q             (oldest_id_q),
     .closed_q                (closed_q),
     .open_busy_q             (open_busy_q),
@@ -234,5 +308,7 @@ bind bya_sync_ctrl bya_sync_ctrl_chk u_sync_ctrl_chk (
     .count_q                 (count_q),
     .store_cnt_q             (store_cnt_q),
     .pri_idx_q               (pri_idx_q),
-    .chk_cnt_q               (chk_cnt_q)
+    .chk_cnt_q               (chk_cnt_q),
+    .halt_apply              (halt_apply),
+    .apply_abort             (apply_abort)
 );

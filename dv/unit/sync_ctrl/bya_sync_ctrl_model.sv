@@ -36,6 +36,8 @@ package bya_sync_ctrl_model_pkg;
     logic            apply_load;
     logic            idle;
     logic            stall;
+    logic            confirmed;
+    logic            apply_hold;
   } model_out_t;
 
   // Close reasons and fault kinds counted for the test summary
@@ -50,6 +52,7 @@ package bya_sync_ctrl_model_pkg;
     R_STORE_WAIT,
     R_DEV_UNCONF,
     R_DEV_LOG,
+    R_DEV_CONFIRM,
     R_APPLY,
     R_HALT_BOTH,
     R_NUM
@@ -64,6 +67,7 @@ package bya_sync_ctrl_model_pkg;
 
   typedef enum int {
     A_IDLE,
+    A_HOLD,
     A_CLOSE,
     A_DRAIN,
     A_SETTLE,
@@ -73,6 +77,10 @@ package bya_sync_ctrl_model_pkg;
   localparam int FAULT_NEED[F_NUM] = '{4, 3, 3};
   localparam int FAULT_SLACK = 4;
 
+  // Cycles after the acceptance of an apply before device_busy is read, so that a read issued
+  // before the memory path saw the hold is counted
+  localparam int HOLD_CYCLES = 2;
+
   class bya_sync_ctrl_model;
 
     // ========================================================================
@@ -80,8 +88,8 @@ package bya_sync_ctrl_model_pkg;
     // ========================================================================
     longint                     cycle;
     int                         open_id;
-    int                         closed      [    $];
-    bya_epoch_info_t            starts      [    4];
+    int                         closed           [    $];
+    bya_epoch_info_t            starts           [    4];
     bit                         open_busy;
     bit                         open_mid;
     int                         instr_count;
@@ -91,16 +99,19 @@ package bya_sync_ctrl_model_pkg;
     bya_instr_idx_t             chk_count;
     logic            [XLEN-1:0] next_pc;
 
-    bit                         waiting     [    4];
-    longint                     close_cycle [    4];
+    bit                         waiting          [    4];
+    longint                     close_cycle      [    4];
     bit                         wfi_idle;
     int                         wd_count;
     bit                         muted;
-    longint                     seen_first  [F_NUM];
-    longint                     seen_last   [F_NUM];
+    longint                     seen_first       [F_NUM];
+    longint                     seen_last        [F_NUM];
 
     apply_phase_e               phase;
     int                         settle;
+    int                         hold_wait;
+    bit                         confirmed_exp;
+    bit                         flushed;
 
     // ========================================================================
     // Results
@@ -112,32 +123,42 @@ package bya_sync_ctrl_model_pkg;
     int                         loads;
     int                         flushes;
     int                         aborts;
-    int                         reasons     [R_NUM];
-    int                         faults      [F_NUM];
+    int                         busy_waits;
+    int                         confirmed_drops;
+    int                         confirmed_cycles;
+    int                         reasons          [R_NUM];
+    int                         faults           [F_NUM];
 
     function new();
-      cycle       = 0;
-      open_id     = 0;
-      open_busy   = 0;
-      open_mid    = 0;
-      instr_count = 0;
-      store_count = 0;
-      first_cycle = 0;
-      pri_count   = '0;
-      chk_count   = '0;
-      next_pc     = RESET_PC;
-      wfi_idle    = 0;
-      wd_count    = 0;
-      muted       = 0;
-      phase       = A_IDLE;
-      settle      = 0;
-      errors      = 0;
-      closes      = 0;
-      commits     = 0;
-      limit_halts = 0;
-      loads       = 0;
-      flushes     = 0;
-      aborts      = 0;
+      cycle            = 0;
+      open_id          = 0;
+      open_busy        = 0;
+      open_mid         = 0;
+      instr_count      = 0;
+      store_count      = 0;
+      first_cycle      = 0;
+      pri_count        = '0;
+      chk_count        = '0;
+      next_pc          = RESET_PC;
+      wfi_idle         = 0;
+      wd_count         = 0;
+      muted            = 0;
+      phase            = A_IDLE;
+      settle           = 0;
+      hold_wait        = 0;
+      // Nothing is committed at reset, so nothing is unconfirmed
+      confirmed_exp    = 1;
+      flushed          = 0;
+      busy_waits       = 0;
+      confirmed_drops  = 0;
+      confirmed_cycles = 0;
+      errors           = 0;
+      closes           = 0;
+      commits          = 0;
+      limit_halts      = 0;
+      loads            = 0;
+      flushes          = 0;
+      aborts           = 0;
       foreach (waiting[i]) waiting[i] = 0;
       foreach (reasons[i]) reasons[i] = 0;
       foreach (faults[i]) faults[i] = 0;
@@ -216,9 +237,18 @@ package bya_sync_ctrl_model_pkg;
             "checker index %0d, expected %0d", out.chk_idx, chk_count));
       check(out.idle == (closed.size() == 0 && !open_busy), "idle status");
       check(out.oldest == oldest(), $sformatf("oldest %p, expected %p", out.oldest, oldest()));
-      check(
-          out.stall == (in.core_halt | in.status.request_held),
-          "stall status");
+      check(out.stall == (in.core_halt | in.status.request_held), "stall status");
+
+      // Confirmed: high only if nothing committed so far is unconfirmed, and high whenever
+      // that holds, except in the cycle after a rollback's flush
+      check(!out.confirmed || confirmed_exp, "confirmed high with an unconfirmed instruction");
+      check(out.confirmed || !confirmed_exp || flushed, "confirmed low with every epoch confirmed");
+      if (out.confirmed) confirmed_cycles++;
+      if (out.confirmed && beat_valid) confirmed_drops++;
+
+      // Apply hold from the acceptance of the request until the load
+      check(out.apply_hold == (phase != A_IDLE), $sformatf(
+            "apply hold %0b in apply phase %s", out.apply_hold, phase.name()));
 
       // Fault report against the conditions seen earlier
       if (out.fault.valid) begin
@@ -250,6 +280,7 @@ package bya_sync_ctrl_model_pkg;
       why[R_STORE_WAIT]     = in.status.store_wait;
       why[R_DEV_UNCONF]     = in.status.devload_wait_unconf;
       why[R_DEV_LOG]        = in.status.devload_wait_log;
+      why[R_DEV_CONFIRM]    = in.status.devload_wait_confirm;
       why[R_APPLY]          = phase == A_CLOSE;
       why[R_HALT_BOTH]      = in.ctl.halt_both | in.ctl.safe_state;
       level                 = 0;
@@ -288,10 +319,23 @@ package bya_sync_ctrl_model_pkg;
       if (closed_after >= MAX_UNCONFIRMED) limit_halts++;
 
       // Apply sequence
-      ready = closed.size() == 0 && !open_busy && !in.status.owed && !in.merge_busy;
+      ready = closed.size() == 0 && !open_busy && !in.status.owed && !in.status.device_busy &&
+          !in.merge_busy && !in.log_replay;
       phase_next = phase;
       case (phase)
-        A_IDLE: if (in.apply_req && !in.log_replay && !abort_now) phase_next = A_CLOSE;
+        A_IDLE:
+        if (in.apply_req && !in.log_replay && !abort_now) begin
+          phase_next = A_HOLD;
+          hold_wait  = HOLD_CYCLES;
+        end
+        A_HOLD:
+        if (hold_wait > 0) begin
+          hold_wait--;
+        end else if (in.status.device_busy) begin
+          busy_waits++;
+        end else begin
+          phase_next = A_CLOSE;
+        end
         A_CLOSE: if (apply_halt) phase_next = A_DRAIN;
         A_DRAIN:
         if (ready) begin
@@ -383,6 +427,8 @@ package bya_sync_ctrl_model_pkg;
         foreach (waiting[i]) waiting[i] = 0;
         wd_count = 0;
       end
+      confirmed_exp = closed.size() == 0 && !open_busy;
+      flushed = in.ctl.flush;
 
       // Fault conditions of this cycle
       masked = muted || in.ctl.hold_confirm || in.ctl.halt_both || in.ctl.safe_state ||

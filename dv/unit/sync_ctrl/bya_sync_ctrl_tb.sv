@@ -31,8 +31,19 @@ module bya_sync_ctrl_tb;
     K_SWAIT,
     K_DUNC,
     K_DLOG,
+    K_DEV,
+    K_DCONF,
     K_NUM
   } kind_e;
+
+  // Stage of a device read at which a directed apply request is written
+  typedef enum int {
+    S_REQUEST,
+    S_ISSUED,
+    S_ANSWERED,
+    S_COMMIT,
+    S_NUM
+  } dev_stage_e;
 
   typedef struct {
     kind_e kind;
@@ -82,6 +93,8 @@ module bya_sync_ctrl_tb;
   bya_instr_idx_t   chk_idx_q;
   bya_fault_t       fault_q;
   bya_epoch_info_t  oldest_q;
+  logic             confirmed_q;
+  logic             apply_hold_q;
 
   always #5 clk = ~clk;
 
@@ -112,7 +125,10 @@ module bya_sync_ctrl_tb;
       .sync_rcv_oldest_q_o     (oldest_q),
       .sync_rcv_apply_load_d_o (apply_load_d),
       .sync_rcv_idle_q_o       (idle_q),
-      .sync_rcv_stall_q_o      (stall_q)
+      .sync_rcv_unconfirmed_q_o(),
+      .sync_rcv_stall_q_o      (stall_q),
+      .sync_mem_confirmed_q_o  (confirmed_q),
+      .sync_mem_apply_hold_q_o (apply_hold_q)
   );
 
   // ==========================================================================
@@ -157,6 +173,18 @@ module bya_sync_ctrl_tb;
   bit                            hw_level;
   bit                            log_hw_level;
   longint                        last_commit;
+
+  // Device read of the current instruction, as the memory path would handle it
+  bit                            dev_issued;
+  int                            read_wait;
+  int                            check_wait;
+  int                            held_requests;
+  int                            checked_reads;
+  int                            dev_reads;
+  bit                            stage_apply;
+  int                            stage_next;
+  longint                        stage_after;
+  int                            stage_applies  [  S_NUM];
 
   bya_commit_beat_t              history        [HISTORY];
   longint                        preload_cycle;
@@ -352,6 +380,31 @@ module bya_sync_ctrl_tb;
         fault_gap       = 400;
         run_cycles      = 6000;
       end
+      "confirmed_commit": begin
+        weight[K_WFI] = 10;
+        weight[K_DCONF] = 3;
+        wfi_min = 40;
+        wfi_max = 120;
+        run_cycles = 8000;
+      end
+      "forced_confirm": begin
+        cfg.interval = ICOUNT_W'(256);
+        weight[K_DCONF] = 8;
+        weight[K_MULTI] = 20;
+        weight[K_STORE] = 10;
+      end
+      "apply_device": begin
+        cfg.interval = ICOUNT_W'(64);
+        weight[K_DEV] = 15;
+        weight[K_DUNC] = 5;
+        weight[K_LONG] = 5;
+        weight[K_STORE] = 10;
+        wait_min = 20;
+        wait_max = 60;
+        commit_pct = 80;
+        stage_apply = 1;
+        run_cycles = 8000;
+      end
       "random": begin
         foreach (weight[k]) weight[k] = 4;
         weight[K_ALU] = 60;
@@ -430,6 +483,22 @@ module bya_sync_ctrl_tb;
   // ==========================================================================
   // Primary core
   // ==========================================================================
+  function automatic bit device_kind(kind_e kind);
+    return kind inside {K_LONG, K_DUNC, K_DLOG, K_DEV, K_DCONF};
+  endfunction
+
+  // Directed apply written at one stage of a device read's life, the stages in turn
+  task automatic stage_hook(dev_stage_e stage);
+    if (!stage_apply || apply_req || rcv_active || rcv_recovering) return;
+    if (cyc < stage_after || int'(stage) != stage_next) return;
+    apply_req = 1;
+    cfg_next = cfg;
+    cfg_next.delay = DELAY_W'($urandom_range(32, 1));
+    stage_applies[stage]++;
+    stage_next  = (stage_next + 1) % S_NUM;
+    stage_after = cyc + 200;
+  endtask
+
   task automatic drive_primary();
     pri_beat = '0;
     status   = '0;
@@ -445,15 +514,62 @@ module bya_sync_ctrl_tb;
       cur_valid  = 1;
       beats_done = 0;
       pre_wait   = cur.kind inside {K_LONG, K_SWAIT, K_DUNC, K_DLOG} ? cur.wait_cycles : 0;
+      dev_issued = 0;
+      read_wait  = 0;
+      check_wait = -1;
+    end
+
+    // A device-class request that is not yet on AR waits while an apply holds it, and is
+    // then not owed
+    if (device_kind(cur.kind) && !dev_issued) begin
+      if (apply_hold_q) begin
+        status.request_held = 1;
+        held_requests++;
+        return;
+      end
+      stage_hook(S_REQUEST);
+      if (cur.kind inside {K_DUNC, K_DLOG} && pre_wait > 0) begin
+        status.owed                = 1;
+        status.devload_wait_unconf = cur.kind == K_DUNC;
+        status.devload_wait_log    = cur.kind == K_DLOG;
+        status.request_held        = 1;
+        pre_wait--;
+        return;
+      end
+      // A checked read waits for its older instructions to be confirmed, then for the
+      // checker's request
+      if (cur.kind == K_DCONF && check_wait != 0) begin
+        status.owed         = 1;
+        status.request_held = 1;
+        if (check_wait < 0 && confirmed_q) check_wait = int'(cfg.delay) + 5;
+        if (check_wait < 0) status.devload_wait_confirm = 1;
+        else check_wait--;
+        return;
+      end
+      dev_issued = 1;
+      dev_reads++;
+      if (cur.kind == K_DCONF) checked_reads++;
+      read_wait = cur.kind == K_LONG ? pre_wait : $urandom_range(6, 1);
+      pre_wait  = 0;
+      stage_hook(S_ISSUED);
+    end
+
+    // Device read on AR until R, then answered until its load commits
+    if (dev_issued) begin
+      status.device_busy = 1;
+      if (read_wait > 0) begin
+        status.owed = 1;
+        read_wait--;
+        return;
+      end
+      stage_hook(S_ANSWERED);
     end
 
     // Request waiting on the memory path
     if (pre_wait > 0) begin
-      status.owed                = 1;
-      status.store_wait          = cur.kind == K_SWAIT;
-      status.devload_wait_unconf = cur.kind == K_DUNC;
-      status.devload_wait_log    = cur.kind == K_DLOG;
-      status.request_held        = cur.kind inside {K_SWAIT, K_DUNC, K_DLOG};
+      status.owed         = 1;
+      status.store_wait   = cur.kind == K_SWAIT;
+      status.request_held = cur.kind == K_SWAIT;
       pre_wait--;
       return;
     end
@@ -477,10 +593,11 @@ module bya_sync_ctrl_tb;
           pri_beat.mem_wstrb = 4'hF;
           store_seq++;
         end
-        K_LONG, K_DUNC, K_DLOG: begin
+        K_LONG, K_DUNC, K_DLOG, K_DEV, K_DCONF: begin
           pri_beat.mem_valid = 1;
           pri_beat.mem_size  = 2'd2;
           pri_beat.mem_addr  = DEV_ADDR;
+          stage_hook(S_COMMIT);
         end
         K_IRQ: begin
           pri_beat.trap      = 1;
@@ -586,13 +703,16 @@ module bya_sync_ctrl_tb;
 
     // Restart the primary at the rollback point
     if (ctl.flush) begin
-      cur_valid = 0;
-      pre_wait  = 0;
-      post_wfi  = 0;
-      hang      = 0;
-      chk_hang  = 0;
-      chk_extra = 0;
-      pc        = model.next_pc;
+      cur_valid  = 0;
+      pre_wait   = 0;
+      post_wfi   = 0;
+      hang       = 0;
+      chk_hang   = 0;
+      chk_extra  = 0;
+      dev_issued = 0;
+      read_wait  = 0;
+      check_wait = -1;
+      pc         = model.next_pc;
     end
     if (ctl.preload || preload_d) preload_cycle = cyc;
     if (apply_load_d) cfg_load = 1;
@@ -655,7 +775,9 @@ module bya_sync_ctrl_tb;
         oldest: oldest_q,
         apply_load: apply_load_d,
         idle: idle_q,
-        stall: stall_q
+        stall: stall_q,
+        confirmed: confirmed_q,
+        apply_hold: apply_hold_q
     };
     model.step(in, out);
     if (trace) begin
@@ -738,6 +860,23 @@ module bya_sync_ctrl_tb;
         expect_at_least(model.flushes, 5, "rollbacks");
         expect_at_least(model.reasons[R_HALT_BOTH], 1, "rollback closes");
       end
+      "confirmed_commit": begin
+        expect_at_least(model.confirmed_drops, 20, "commits with every epoch confirmed");
+        expect_at_least(checked_reads, 5, "checked reads");
+      end
+      "forced_confirm": begin
+        expect_at_least(model.reasons[R_DEV_CONFIRM], 5, "confirmation wait closes");
+        expect_at_least(checked_reads, 10, "checked reads");
+      end
+      "apply_device": begin
+        expect_at_least(model.loads, 4, "applies");
+        expect_at_least(model.busy_waits, 10, "apply cycles waiting for device_busy");
+        expect_at_least(held_requests, 1, "cycles with a device request held for an apply");
+        foreach (stage_applies[i]) begin
+          expect_at_least(stage_applies[i], 1, $sformatf(
+                          "applies at device read stage %s", dev_stage_e'(i)));
+        end
+      end
       "random": begin
         expect_at_least(model.closes, 200, "closes");
         expect_at_least(model.flushes, 2, "rollbacks");
@@ -754,6 +893,10 @@ module bya_sync_ctrl_tb;
     failures += int'(u_dut.u_sync_ctrl_chk.fail_count);
     $display("summary: cycles %0d commits %0d closes %0d limit halts %0d applies %0d rollbacks %0d",
              cyc, model.commits, model.closes, model.limit_halts, model.loads, model.flushes);
+    $display("summary: device reads %0d checked %0d held cycles %0d apply busy waits %0d",
+             dev_reads, checked_reads, held_requests, model.busy_waits);
+    $display("summary: confirmed cycles %0d commits while confirmed %0d", model.confirmed_cycles,
+             model.confirmed_drops);
     reported = 1;
     if (failures == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s", test_name);
@@ -772,18 +915,28 @@ module bya_sync_ctrl_tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
     void'($urandom(seed));
-    model          = new();
-    failures       = 0;
-    reported       = 0;
-    cur_valid      = 0;
-    pre_wait       = 0;
-    post_wfi       = 0;
-    pc             = RESET_PC;
-    store_seq      = 0;
-    hang           = 0;
-    hw_level       = 0;
-    log_hw_level   = 0;
-    last_commit    = 0;
+    model         = new();
+    failures      = 0;
+    reported      = 0;
+    cur_valid     = 0;
+    pre_wait      = 0;
+    post_wfi      = 0;
+    pc            = RESET_PC;
+    store_seq     = 0;
+    hang          = 0;
+    hw_level      = 0;
+    log_hw_level  = 0;
+    last_commit   = 0;
+    dev_issued    = 0;
+    read_wait     = 0;
+    check_wait    = -1;
+    held_requests = 0;
+    checked_reads = 0;
+    dev_reads     = 0;
+    stage_apply   = 0;
+    stage_next    = 0;
+    stage_after   = 300;
+    foreach (stage_applies[i]) stage_applies[i] = 0;
     preload_cycle  = -1;
     chk_hang       = 0;
     chk_extra      = 0;

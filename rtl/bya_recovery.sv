@@ -58,7 +58,6 @@ module bya_recovery
       .sig_rcv_fault_q_i        (sig_rcv_fault_q_i),
       .sync_rcv_fault_q_i       (sync_rcv_fault_q_i),
       .mem_rcv_fault_q_i        (mem_rcv_fault_q_i),
-      .log_rcv_fault_q_i        (log_rcv_fault_q_i),
       .sig_rcv_confirm_q_i      (sig_rcv_confirm_q_i.valid),
       .ckpt_rcv_restore_done_q_i(ckpt_rcv_restore_done_q_i),
       .ckpt_rcv_ecc_fatal_q_i   (ckpt_rcv_ecc_fatal_q_i),
@@ -95,6 +94,7 @@ module bya_recovery
       .mem_rcv_werr_q_i          (mem_rcv_werr_q_i),
       .mem_rcv_werr_addr_q_i     (mem_rcv_werr_addr_q_i),
       .log_rcv_replay_q_i        (log_rcv_replay_q_i),
+      .log_rcv_diff_q_i          (log_rcv_diff_q_i),
       .ckpt_rcv_ecc_corrected_q_i(ckpt_rcv_ecc_corrected_q_i),
       .ckpt_rcv_inject_done_q_i  (ckpt_rcv_inject_done_q_i),
       .rcv_all_cfg_q_o           (rcv_all_cfg_q_o),
@@ -105,9 +105,11 @@ module bya_recovery
   assign rcv_safe_state_q_o = rcv_all_ctl_q_o.safe_state;
 
   // verilator lint_off UNUSEDSIGNAL
-  // Every access is served alike, whatever its protection attributes
+  // Every access is served alike, whatever its protection attributes. A replay difference
+  // is recovered by the replay log itself, so its fault report is no fault event.
+  (* maybe_unused *)
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot_i, sig_rcv_confirm_q_i.epoch};
+  assign unused_inputs = ^{apb_pprot_i, sig_rcv_confirm_q_i.epoch, log_rcv_fault_q_i};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -29,6 +29,7 @@ module bya_recovery_regs
     input  logic                             mem_rcv_werr_q_i,
     input  logic            [    ADDR_W-1:0] mem_rcv_werr_addr_q_i,
     input  logic                             log_rcv_replay_q_i,
+    input  logic                             log_rcv_diff_q_i,
     input  logic                             ckpt_rcv_ecc_corrected_q_i,
     input  logic                             ckpt_rcv_inject_done_q_i,
     output bya_cfg_t                         rcv_all_cfg_q_o,
@@ -55,6 +56,8 @@ module bya_recovery_regs
   localparam reg_addr_t REG_RETRY_WINDOW = 12'h02C;
   localparam reg_addr_t REG_WATCHDOG = 12'h030;
   localparam reg_addr_t REG_ECC_INJECT = 12'h034;
+  localparam reg_addr_t REG_SPEC_BASE = 12'h038;
+  localparam reg_addr_t REG_SPEC_MASK = 12'h03C;
   localparam reg_addr_t REG_ACTIVE_DELAY = 12'h050;
   localparam reg_addr_t REG_ACTIVE_INTERVAL = 12'h054;
   localparam reg_addr_t REG_ACTIVE_DEV_BASE = 12'h058;
@@ -64,6 +67,8 @@ module bya_recovery_regs
   localparam reg_addr_t REG_ACTIVE_BUDGET = 12'h068;
   localparam reg_addr_t REG_ACTIVE_WINDOW = 12'h06C;
   localparam reg_addr_t REG_ACTIVE_WATCHDOG = 12'h070;
+  localparam reg_addr_t REG_ACTIVE_SPEC_BASE = 12'h078;
+  localparam reg_addr_t REG_ACTIVE_SPEC_MASK = 12'h07C;
   localparam reg_addr_t REG_FAULT_CAUSE = 12'h080;
   localparam reg_addr_t REG_FAULT_INSTR_IDX = 12'h084;
   localparam reg_addr_t REG_FAULT_PC = 12'h088;
@@ -80,6 +85,7 @@ module bya_recovery_regs
   localparam reg_addr_t REG_CONFIRMED_EPOCHS = 12'h0CC;
   localparam reg_addr_t REG_ROLLBACKS = 12'h0D0;
   localparam reg_addr_t REG_ECC_CORRECTED = 12'h0D4;
+  localparam reg_addr_t REG_REPLAY_DIFFS = 12'h0D8;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h4259_4443;
   localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
@@ -91,10 +97,10 @@ module bya_recovery_regs
   localparam int unsigned CTRL_CLR_WERR = 3;
 
   // Parameter ranges
-  localparam logic [DATA_W-1:0] WATCHDOG_MAX = DATA_W'(2 ** WDOG_W - 1);
-  localparam logic [DATA_W-1:0] BUDGET_MAX = DATA_W'(2 ** RETRY_W - 1);
-  localparam logic [DATA_W-1:0] INDEX_MAX = DATA_W'(IMAGE_WORDS - 1);
-  localparam logic [DATA_W-1:0] CODE_BIT_MAX = DATA_W'(CODE_W - 1);
+  localparam logic [DATA_W-1:0] WATCHDOG_MAX = DATA_W'({WDOG_W{1'b1}});
+  localparam logic [DATA_W-1:0] BUDGET_MAX = DATA_W'({RETRY_W{1'b1}});
+  localparam logic [DATA_W-1:0] INDEX_MAX = IMAGE_WORDS - 1;
+  localparam logic [DATA_W-1:0] CODE_BIT_MAX = CODE_W - 1;
 
   // ==========================================================================
   // State
@@ -122,8 +128,8 @@ module bya_recovery_regs
   logic            [ DATA_W-1:0] confirmed_q;
   logic            [ DATA_W-1:0] rollbacks_q;
   logic            [ DATA_W-1:0] ecc_corrected_q;
-
-  // Unconfirmed epoch count has no source at this unit yet and reads 0
+  logic            [ DATA_W-1:0] replay_diffs_q;
+  logic                          replay_diff_seen_q;
 
   // ==========================================================================
   // APB phases
@@ -154,6 +160,7 @@ module bya_recovery_regs
     status[4]   = fault_valid_q;
     status[5]   = werr_valid_q;
     status[6]   = sync_rcv_idle_q_i;
+    status[7]   = replay_diff_seen_q;
     status[9:8] = sync_rcv_unconfirmed_q_i;
   end
 
@@ -167,6 +174,13 @@ module bya_recovery_regs
     word[31]    = inject.armed;
     return word;
   endfunction
+
+  // The window base shares its word with the enable bit
+  logic [DATA_W-1:0] spec_base_shadow;
+  logic [DATA_W-1:0] spec_base_active;
+
+  assign spec_base_shadow = {shadow_q.spec_base[ADDR_W-1:2], 1'b0, shadow_q.spec_en};
+  assign spec_base_active = {active_q.spec_base[ADDR_W-1:2], 1'b0, active_q.spec_en};
 
   always_comb begin
     rdata_d  = '0;
@@ -186,6 +200,8 @@ module bya_recovery_regs
       REG_RETRY_WINDOW:     rdata_d = shadow_q.retry_window;
       REG_WATCHDOG:         rdata_d = DATA_W'(shadow_q.watchdog);
       REG_ECC_INJECT:       rdata_d = inject_word(inject_q);
+      REG_SPEC_BASE:        rdata_d = spec_base_shadow;
+      REG_SPEC_MASK:        rdata_d = shadow_q.spec_mask;
       REG_ACTIVE_DELAY:     rdata_d = DATA_W'(active_q.delay);
       REG_ACTIVE_INTERVAL:  rdata_d = DATA_W'(active_q.interval);
       REG_ACTIVE_DEV_BASE:  rdata_d = active_q.dev_base;
@@ -195,6 +211,8 @@ module bya_recovery_regs
       REG_ACTIVE_BUDGET:    rdata_d = DATA_W'(active_q.retry_budget);
       REG_ACTIVE_WINDOW:    rdata_d = active_q.retry_window;
       REG_ACTIVE_WATCHDOG:  rdata_d = DATA_W'(active_q.watchdog);
+      REG_ACTIVE_SPEC_BASE: rdata_d = spec_base_active;
+      REG_ACTIVE_SPEC_MASK: rdata_d = active_q.spec_mask;
       REG_FAULT_CAUSE:      rdata_d = {fault_valid_q, 21'd0, fault_epoch_q, 4'd0, fault_cause_q};
       REG_FAULT_INSTR_IDX:  rdata_d = fault_idx_q;
       REG_FAULT_PC:         rdata_d = fault_pc_q;
@@ -211,6 +229,7 @@ module bya_recovery_regs
       REG_CONFIRMED_EPOCHS: rdata_d = confirmed_q;
       REG_ROLLBACKS:        rdata_d = rollbacks_q;
       REG_ECC_CORRECTED:    rdata_d = ecc_corrected_q;
+      REG_REPLAY_DIFFS:     rdata_d = replay_diffs_q;
       default:              read_hit = 1'b0;
     endcase
   end
@@ -234,18 +253,22 @@ module bya_recovery_regs
     write_ok = 1'b0;
     case (apb_paddr_i)
       REG_CTRL: write_ok = 1'b1;
-      REG_DELAY: write_ok = wdata >= DATA_W'(DELAY_MIN) && wdata <= DATA_W'(DELAY_MAX);
-      REG_INTERVAL: write_ok = wdata >= DATA_W'(INTERVAL_MIN) && wdata <= DATA_W'(INTERVAL_MAX);
+      REG_DELAY: write_ok = wdata >= DELAY_MIN && wdata <= DELAY_MAX;
+      REG_INTERVAL: write_ok = wdata >= INTERVAL_MIN && wdata <= INTERVAL_MAX;
       REG_DEV_BASE: write_ok = (wdata & ~shadow_q.dev_mask) == '0;
       REG_DEV_MASK: write_ok = mask_ok(wdata) && (shadow_q.dev_base & ~wdata) == '0;
       REG_ACT_BASE: write_ok = (wdata & ~shadow_q.act_mask) == '0;
       REG_ACT_MASK: write_ok = mask_ok(wdata) && (shadow_q.act_base & ~wdata) == '0;
       REG_RETRY_BUDGET: write_ok = wdata <= BUDGET_MAX;
       REG_RETRY_WINDOW: write_ok = wdata != '0;
-      REG_WATCHDOG: write_ok = wdata >= DATA_W'(WATCHDOG_MIN) && wdata <= WATCHDOG_MAX;
+      REG_WATCHDOG: write_ok = wdata >= WATCHDOG_MIN && wdata <= WATCHDOG_MAX;
       REG_ECC_INJECT:
       write_ok = DATA_W'(wdata[6:0]) <= INDEX_MAX &&
           DATA_W'(wdata[13:8]) <= CODE_BIT_MAX && DATA_W'(wdata[21:16]) <= CODE_BIT_MAX;
+      REG_SPEC_BASE:
+      write_ok = !wdata[1] && (wdata[ADDR_W-1:2] & ~shadow_q.spec_mask[ADDR_W-1:2]) == '0;
+      REG_SPEC_MASK:
+      write_ok = mask_ok(wdata) && wdata[1:0] == '0 && (shadow_q.spec_base & ~wdata) == '0;
       default: write_ok = 1'b0;
     endcase
   end
@@ -303,6 +326,11 @@ module bya_recovery_regs
           REG_RETRY_BUDGET: shadow_q.retry_budget <= wdata[RETRY_W-1:0];
           REG_RETRY_WINDOW: shadow_q.retry_window <= wdata;
           REG_WATCHDOG:     shadow_q.watchdog <= wdata[WDOG_W-1:0];
+          REG_SPEC_BASE: begin
+            shadow_q.spec_base <= {wdata[ADDR_W-1:2], 2'b00};
+            shadow_q.spec_en   <= wdata[0];
+          end
+          REG_SPEC_MASK:    shadow_q.spec_mask <= wdata;
           default:          ;
         endcase
       end
@@ -411,6 +439,20 @@ module bya_recovery_regs
       if (ckpt_rcv_ecc_corrected_q_i) begin
         ecc_corrected_q <= ecc_corrected_q + 1'b1;
       end
+    end
+  end
+
+  // A difference in the cycle of a clear is kept, so that no replay difference goes uncounted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_diffs_q     <= '0;
+      replay_diff_seen_q <= 1'b0;
+    end else if (clr_counters) begin
+      replay_diffs_q     <= DATA_W'(log_rcv_diff_q_i);
+      replay_diff_seen_q <= log_rcv_diff_q_i;
+    end else if (log_rcv_diff_q_i) begin
+      replay_diffs_q     <= replay_diffs_q + 1'b1;
+      replay_diff_seen_q <= 1'b1;
     end
   end
 

@@ -13,7 +13,6 @@ module bya_recovery_seq
     input  bya_fault_t                   sig_rcv_fault_q_i,
     input  bya_fault_t                   sync_rcv_fault_q_i,
     input  bya_fault_t                   mem_rcv_fault_q_i,
-    input  bya_fault_t                   log_rcv_fault_q_i,
     input  logic                         sig_rcv_confirm_q_i,
     input  logic                         ckpt_rcv_restore_done_q_i,
     input  logic                         ckpt_rcv_ecc_fatal_q_i,
@@ -49,7 +48,6 @@ module bya_recovery_seq
   // ==========================================================================
   bya_fault_t                first_fault;
   logic                      fault_any;
-  logic                      fault_replay;
 
   // The fault record keeps one source when several report in the same cycle
   always_comb begin
@@ -57,20 +55,12 @@ module bya_recovery_seq
       first_fault = sig_rcv_fault_q_i;
     end else if (sync_rcv_fault_q_i.valid) begin
       first_fault = sync_rcv_fault_q_i;
-    end else if (mem_rcv_fault_q_i.valid) begin
-      first_fault = mem_rcv_fault_q_i;
     end else begin
-      first_fault = log_rcv_fault_q_i;
+      first_fault = mem_rcv_fault_q_i;
     end
   end
 
-  assign fault_any = sig_rcv_fault_q_i.valid | sync_rcv_fault_q_i.valid |
-      mem_rcv_fault_q_i.valid | log_rcv_fault_q_i.valid;
-  assign fault_replay =
-      (sig_rcv_fault_q_i.valid & sig_rcv_fault_q_i.cause == CAUSE_REPLAY) |
-      (sync_rcv_fault_q_i.valid & sync_rcv_fault_q_i.cause == CAUSE_REPLAY) |
-      (mem_rcv_fault_q_i.valid & mem_rcv_fault_q_i.cause == CAUSE_REPLAY) |
-      (log_rcv_fault_q_i.valid & log_rcv_fault_q_i.cause == CAUSE_REPLAY);
+  assign fault_any = sig_rcv_fault_q_i.valid | sync_rcv_fault_q_i.valid | mem_rcv_fault_q_i.valid;
 
   // ==========================================================================
   // Escalation decision
@@ -91,10 +81,9 @@ module bya_recovery_seq
       timer_q >= TIMER_W'(RESTORE_BOUND) && !ckpt_rcv_restore_done_q_i;
   assign in_recovery = state_q == SEQ_WAIT || state_q == SEQ_RELEASE || state_q == SEQ_RECOVER;
 
-  assign escalate_budget = state_q == SEQ_RUN && fault_any && over_budget && !fault_replay;
+  assign escalate_budget = state_q == SEQ_RUN && fault_any && over_budget;
   assign escalate = state_q != SEQ_SAFE &&
-      (fault_replay || ckpt_rcv_ecc_fatal_q_i || overdue || (fault_any && in_recovery) ||
-       escalate_budget);
+      (ckpt_rcv_ecc_fatal_q_i || overdue || (fault_any && in_recovery) || escalate_budget);
   assign rollback = state_q == SEQ_RUN && fault_any && !escalate;
 
   // ==========================================================================
@@ -111,7 +100,6 @@ module bya_recovery_seq
       SEQ_RELEASE: state_d = SEQ_RECOVER;
       SEQ_RECOVER: if (sig_rcv_confirm_q_i) state_d = SEQ_RUN;
       SEQ_SAFE:    state_d = SEQ_SAFE;
-      default:     state_d = SEQ_SAFE;
     endcase
     if (escalate) begin
       state_d = SEQ_SAFE;
@@ -164,7 +152,7 @@ module bya_recovery_seq
       window_left_q  <= '0;
       window_count_q <= '0;
     end else if (rollback) begin
-      if (window_left_q <= WINDOW_W'(1)) begin
+      if (window_left_q <= WINDOW_W'(1'b1)) begin
         window_left_q  <= cfg_window_i;
         window_count_q <= RETRY_W'(1);
       end else begin
@@ -173,7 +161,7 @@ module bya_recovery_seq
       end
     end else if (window_left_q != '0) begin
       window_left_q <= window_left_q - 1'b1;
-      if (window_left_q == WINDOW_W'(1)) begin
+      if (window_left_q == WINDOW_W'(1'b1)) begin
         window_count_q <= '0;
       end
     end
@@ -204,6 +192,7 @@ module bya_recovery_seq
 
   // verilator lint_off UNUSEDSIGNAL
   // The valid bit of the chosen fault is implied by fault_any
+  (* maybe_unused *)
   logic unused_valid;
   assign unused_valid = first_fault.valid;
   // verilator lint_on UNUSEDSIGNAL

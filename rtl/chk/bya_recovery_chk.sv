@@ -22,7 +22,7 @@ module bya_recovery_chk
     input bya_fault_t                       sig_rcv_fault_q_i,
     input bya_fault_t                       sync_rcv_fault_q_i,
     input bya_fault_t                       mem_rcv_fault_q_i,
-    input bya_fault_t                       log_rcv_fault_q_i,
+    input logic                             log_rcv_diff_q_i,
     input logic                             sync_rcv_apply_load_d_i,
     input logic                             ckpt_rcv_restore_done_q_i,
     input logic                             ckpt_rcv_ecc_fatal_q_i,
@@ -36,7 +36,11 @@ module bya_recovery_chk
     input logic                             rollback,
     input logic                             over_budget,
     input logic                             in_recovery,
-    input logic                             inject_write
+    input logic                             overdue,
+    input logic                             inject_write,
+    input logic                             clr_counters,
+    input logic            [    DATA_W-1:0] replay_diffs_q,
+    input logic                             replay_diff_seen_q
 );
 
   logic          past_valid_q;
@@ -45,8 +49,7 @@ module bya_recovery_chk
   bya_rollback_t ctl;
 
   assign access = apb_psel_i & apb_penable_i & apb_pready_o;
-  assign fault_any = sig_rcv_fault_q_i.valid | sync_rcv_fault_q_i.valid |
-      mem_rcv_fault_q_i.valid | log_rcv_fault_q_i.valid;
+  assign fault_any = sig_rcv_fault_q_i.valid | sync_rcv_fault_q_i.valid | mem_rcv_fault_q_i.valid;
   assign ctl = rcv_all_ctl_q_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -63,7 +66,10 @@ module bya_recovery_chk
         cfg.watchdog >= WDOG_W'(WATCHDOG_MIN) && cfg.retry_window != '0 &&
         (cfg.dev_base & ~cfg.dev_mask) == '0 && (cfg.act_base & ~cfg.act_mask) == '0 &&
         ~|(cfg.dev_mask[ADDR_W-2:0] & ~cfg.dev_mask[ADDR_W-1:1]) &&
-        ~|(cfg.act_mask[ADDR_W-2:0] & ~cfg.act_mask[ADDR_W-1:1]);
+        ~|(cfg.act_mask[ADDR_W-2:0] & ~cfg.act_mask[ADDR_W-1:1]) &&
+        ~|(cfg.spec_mask[ADDR_W-2:0] & ~cfg.spec_mask[ADDR_W-1:1]) &&
+        cfg.spec_mask[1:0] == '0 && cfg.spec_base[1:0] == '0 &&
+        (cfg.spec_base & ~cfg.spec_mask) == '0;
   endfunction
 
   // ==========================================================================
@@ -156,9 +162,45 @@ module bya_recovery_chk
   a_safe_output :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rcv_safe_state_q_o == ctl.safe_state);
 
-  a_replay_fault_escalates :
+  a_safe_has_reason :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      rcv_safe_state_q_o
+  ) |-> $past(
+      fault_any || ckpt_rcv_ecc_fatal_q_i || overdue
+  ));
+
+  a_replay_diff_no_escalation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    log_rcv_fault_q_i.valid && log_rcv_fault_q_i.cause == CAUSE_REPLAY |=> rcv_safe_state_q_o);
+    log_rcv_diff_q_i && !fault_any && !ckpt_rcv_ecc_fatal_q_i && !overdue &&
+    !rcv_safe_state_q_o |=> !rcv_safe_state_q_o);
+
+  // ==========================================================================
+  // Replay differences
+  // ==========================================================================
+  a_replay_diffs_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    log_rcv_diff_q_i && !clr_counters |=> replay_diffs_q == $past(
+      replay_diffs_q
+  ) + 1'b1);
+
+  a_replay_diffs_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !log_rcv_diff_q_i && !clr_counters |=> $stable(
+      replay_diffs_q
+  ));
+
+  a_replay_diffs_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clr_counters |=> replay_diffs_q == DATA_W'($past(
+      log_rcv_diff_q_i
+  )));
+
+  a_replay_diff_status_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_rcv_diff_q_i |=> replay_diff_seen_q);
+
+  a_replay_diff_status_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clr_counters && !log_rcv_diff_q_i |=> !replay_diff_seen_q);
 
   a_ecc_fatal_escalates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -188,7 +230,7 @@ bind bya_recovery bya_recovery_chk u_recovery_chk (
     .sig_rcv_fault_q_i        (sig_rcv_fault_q_i),
     .sync_rcv_fault_q_i       (sync_rcv_fault_q_i),
     .mem_rcv_fault_q_i        (mem_rcv_fault_q_i),
-    .log_rcv_fault_q_i        (log_rcv_fault_q_i),
+    .log_rcv_diff_q_i         (log_rcv_diff_q_i),
     .sync_rcv_apply_load_d_i  (sync_rcv_apply_load_d_i),
     .ckpt_rcv_restore_done_q_i(ckpt_rcv_restore_done_q_i),
     .ckpt_rcv_ecc_fatal_q_i   (ckpt_rcv_ecc_fatal_q_i),
@@ -202,5 +244,9 @@ bind bya_recovery bya_recovery_chk u_recovery_chk (
     .rollback                 (u_seq.rollback),
     .over_budget              (u_seq.over_budget),
     .in_recovery              (u_seq.in_recovery),
-    .inject_write             (u_regs.write && apb_paddr_i == 12'h034)
+    .overdue                  (u_seq.overdue),
+    .inject_write             (u_regs.write && apb_paddr_i == 12'h034),
+    .clr_counters             (u_regs.clr_counters),
+    .replay_diffs_q           (u_regs.replay_diffs_q),
+    .replay_diff_seen_q       (u_regs.replay_diff_seen_q)
 );

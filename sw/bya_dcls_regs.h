@@ -24,6 +24,8 @@
 #define BYA_DCLS_RETRY_WINDOW_OFFSET         0x02Cu
 #define BYA_DCLS_WATCHDOG_OFFSET             0x030u
 #define BYA_DCLS_ECC_INJECT_OFFSET           0x034u
+#define BYA_DCLS_SPEC_BASE_OFFSET            0x038u
+#define BYA_DCLS_SPEC_MASK_OFFSET            0x03Cu
 #define BYA_DCLS_ACTIVE_OFFSET               0x040u
 #define BYA_DCLS_ACTIVE_DELAY_OFFSET         0x050u
 #define BYA_DCLS_ACTIVE_INTERVAL_OFFSET      0x054u
@@ -34,6 +36,8 @@
 #define BYA_DCLS_ACTIVE_RETRY_BUDGET_OFFSET  0x068u
 #define BYA_DCLS_ACTIVE_RETRY_WINDOW_OFFSET  0x06Cu
 #define BYA_DCLS_ACTIVE_WATCHDOG_OFFSET      0x070u
+#define BYA_DCLS_ACTIVE_SPEC_BASE_OFFSET     0x078u
+#define BYA_DCLS_ACTIVE_SPEC_MASK_OFFSET     0x07Cu
 #define BYA_DCLS_FAULT_CAUSE_OFFSET          0x080u
 #define BYA_DCLS_FAULT_INSTR_IDX_OFFSET      0x084u
 #define BYA_DCLS_FAULT_PC_OFFSET             0x088u
@@ -50,6 +54,7 @@
 #define BYA_DCLS_CONFIRMED_EPOCHS_OFFSET     0x0CCu
 #define BYA_DCLS_ROLLBACKS_OFFSET            0x0D0u
 #define BYA_DCLS_ECC_CORRECTED_OFFSET        0x0D4u
+#define BYA_DCLS_REPLAY_DIFFS_OFFSET         0x0D8u
 
 /* ============================================================================
  * Fixed values
@@ -57,6 +62,8 @@
  */
 #define BYA_DCLS_ID_VALUE                    0x42594443u
 #define BYA_DCLS_VERSION_VALUE               0x00010000u
+#define BYA_DCLS_ID_RESET                    BYA_DCLS_ID_VALUE
+#define BYA_DCLS_VERSION_RESET               BYA_DCLS_VERSION_VALUE
 
 /* ============================================================================
  * CTRL (write only, reads 0)
@@ -70,6 +77,7 @@
 #define BYA_DCLS_CTRL_CLR_COUNTERS_MASK      0x00000004u
 #define BYA_DCLS_CTRL_CLR_WERR_SHIFT         3u
 #define BYA_DCLS_CTRL_CLR_WERR_MASK          0x00000008u
+#define BYA_DCLS_CTRL_RESET                  0x00000000u
 
 /* ============================================================================
  * STATUS
@@ -89,6 +97,8 @@
 #define BYA_DCLS_STATUS_WRITE_ERROR_MASK     0x00000020u
 #define BYA_DCLS_STATUS_IDLE_SHIFT           6u
 #define BYA_DCLS_STATUS_IDLE_MASK            0x00000040u
+#define BYA_DCLS_STATUS_REPLAY_DIFF_SHIFT    7u
+#define BYA_DCLS_STATUS_REPLAY_DIFF_MASK     0x00000080u
 #define BYA_DCLS_STATUS_UNCONFIRMED_SHIFT    8u
 #define BYA_DCLS_STATUS_UNCONFIRMED_MASK     0x00000300u
 #define BYA_DCLS_STATUS_RESET                0x00000040u
@@ -96,6 +106,8 @@
 /* ============================================================================
  * Run-time parameters (shadow and active copies)
  * ============================================================================
+ * Each active copy sits at its shadow's offset plus BYA_DCLS_ACTIVE_OFFSET and
+ * has the shadow's fields and reset value.
  */
 #define BYA_DCLS_DELAY_SHIFT                 0u
 #define BYA_DCLS_DELAY_MASK                  0x0000003Fu
@@ -128,6 +140,21 @@
 #define BYA_DCLS_WATCHDOG_MIN                64u
 #define BYA_DCLS_WATCHDOG_MAX                0x000FFFFFu
 #define BYA_DCLS_WATCHDOG_RESET              4096u
+
+/* ============================================================================
+ * Speculative-read window
+ * ============================================================================
+ * SPEC_BASE bits [31:2] and SPEC_MASK follow the region rules, and bits [1:0]
+ * of SPEC_MASK and bit 1 of SPEC_BASE are zero.
+ */
+#define BYA_DCLS_SPEC_BASE_EN_SHIFT          0u
+#define BYA_DCLS_SPEC_BASE_EN_MASK           0x00000001u
+#define BYA_DCLS_SPEC_BASE_BASE_SHIFT        2u
+#define BYA_DCLS_SPEC_BASE_BASE_MASK         0xFFFFFFFCu
+#define BYA_DCLS_SPEC_BASE_RESET             0x00000000u
+
+#define BYA_DCLS_SPEC_MASK_ZERO_MASK         0x00000003u
+#define BYA_DCLS_SPEC_MASK_RESET             0x00000000u
 
 /* ============================================================================
  * ECC_INJECT
@@ -165,8 +192,29 @@
 #define BYA_DCLS_CAUSE_WATCHDOG              3u
 #define BYA_DCLS_CAUSE_CHECKER_AHEAD         4u
 #define BYA_DCLS_CAUSE_DEVREQ                5u
-#define BYA_DCLS_CAUSE_REPLAY                6u
+#define BYA_DCLS_CAUSE_REPLAY                6u  /* never reported */
 #define BYA_DCLS_CAUSE_ECC                   7u
 #define BYA_DCLS_CAUSE_BUDGET                8u
+
+/* ============================================================================
+ * Fault record, write error and counters (read only)
+ * ============================================================================
+ */
+#define BYA_DCLS_FAULT_INSTR_IDX_RESET       0x00000000u
+#define BYA_DCLS_FAULT_PC_RESET              0x00000000u
+#define BYA_DCLS_FAULT_PRI_SIG_LO_RESET      0x00000000u
+#define BYA_DCLS_FAULT_PRI_SIG_HI_RESET      0x00000000u
+#define BYA_DCLS_FAULT_CHK_SIG_LO_RESET      0x00000000u
+#define BYA_DCLS_FAULT_CHK_SIG_HI_RESET      0x00000000u
+#define BYA_DCLS_FAULT_CYCLE_LO_RESET        0x00000000u
+#define BYA_DCLS_FAULT_CYCLE_HI_RESET        0x00000000u
+#define BYA_DCLS_WERR_ADDR_RESET             0x00000000u
+#define BYA_DCLS_CYCLES_LO_RESET             0x00000000u
+#define BYA_DCLS_CYCLES_HI_RESET             0x00000000u
+#define BYA_DCLS_STALL_CYCLES_RESET          0x00000000u
+#define BYA_DCLS_CONFIRMED_EPOCHS_RESET      0x00000000u
+#define BYA_DCLS_ROLLBACKS_RESET             0x00000000u
+#define BYA_DCLS_ECC_CORRECTED_RESET         0x00000000u
+#define BYA_DCLS_REPLAY_DIFFS_RESET          0x00000000u
 
 #endif /* BYA_DCLS_REGS_H */

@@ -49,7 +49,7 @@ module bya_stagger_chk
       if (preload) begin
         line_age_q <= '0;
       end else if (line_age_q != AGE_W'(DEPTH)) begin
-        line_age_q <= line_age_q + AGE_W'(1);
+        line_age_q <= line_age_q + 1'b1;
       end
     end
   end
@@ -59,7 +59,7 @@ module bya_stagger_chk
   // ==========================================================================
   a_delay_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (cfg_delay_i >= DELAY_W'(1)) && (cfg_delay_i <= DELAY_W'(DEPTH)));
+    (cfg_delay_i >= DELAY_W'(1'b1)) && (cfg_delay_i <= DELAY_W'(DEPTH)));
 
   // A new delay takes effect at the edge that applies a preload
   a_delay_change_with_preload :
@@ -91,14 +91,14 @@ module bya_stagger_chk
 
   a_halt_entries_while_refilling :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (DELAY_W'(line_age_q) < cfg_delay_i) |-> stg_chk_core_in_q_o.halt && (chk_fields == '0));
+    (line_age_q < cfg_delay_i) |-> stg_chk_core_in_q_o.halt && (chk_fields == '0));
 
   // verilator lint_off TICKCOUNT
   // The exact delay needs up to DEPTH cycles of history
   for (genvar d = 1; d <= int'(DEPTH); d++) begin : g_exact_delay
     a_exact_delay :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cfg_delay_i == DELAY_W'(d)) && (line_age_q >= AGE_W'(d)) |->
+      (cfg_delay_i == DELAY_W'(unsigned'(d))) && (line_age_q >= AGE_W'(unsigned'(d))) |->
         (chk_fields == $past(
         pri_fields, d
     )) && (stg_chk_core_in_q_o.halt == ($past(
@@ -124,7 +124,7 @@ module bya_stagger_chk
 
   c_forced_halt_on_traffic :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    rcv_stg_chk_halt_i && (line_age_q >= AGE_W'(cfg_delay_i)));
+    rcv_stg_chk_halt_i && (line_age_q >= cfg_delay_i));
 
 endmodule
 

@@ -36,7 +36,7 @@ module bya_stagger_prop_chk
   always_ff @(posedge clk_i) begin
     bundle_q     <= stg_pri_bundle_d_i;
     history_q[0] <= stg_pri_core_in_q_o;
-    for (int k = 1; k < DEPTH; k++) history_q[k] <= history_q[k-1];
+    for (int unsigned k = 1; k < DEPTH; k++) history_q[k] <= history_q[k-1];
   end
 
   // A change of D without a preload around it leaves the line undefined

@@ -96,19 +96,23 @@ module bya_state_ckpt_chk
   // ==========================================================================
   function automatic logic [SLOT_W-1:0] slot_add(logic [SLOT_W-1:0] slot, int unsigned count);
     int unsigned sum;
-    sum = int'(slot) + count;
+    sum = count + 32'(slot);
     return (sum >= SLOTS) ? SLOT_W'(sum - SLOTS) : SLOT_W'(sum);
   endfunction
 
   function automatic int unsigned slot_distance(logic [SLOT_W-1:0] slot, logic [SLOT_W-1:0] oldest);
-    return (slot >= oldest) ? int'(slot) - int'(oldest) : int'(slot) + SLOTS - int'(oldest);
+    int unsigned from;
+    int unsigned to;
+    from = 32'(oldest);
+    to   = 32'(slot);
+    return (to >= from) ? to - from : to + SLOTS - from;
   endfunction
 
   a_pointers_in_range :
-  assert property (int'(slot_open_q) < SLOTS && int'(slot_oldest_q) < SLOTS);
+  assert property (32'(slot_open_q) < SLOTS && 32'(slot_oldest_q) < SLOTS);
 
   a_open_follows_closed :
-  assert property (slot_open_q == slot_add(slot_oldest_q, int'(slot_closed_q)));
+  assert property (slot_open_q == slot_add(slot_oldest_q, 32'(slot_closed_q)));
 
   a_flush_drops_slots :
   assert property ($past(flush) |-> slot_closed_q == '0);
@@ -126,15 +130,15 @@ module bya_state_ckpt_chk
     logic slot_in_use;
 
     assign slot_in_use = (slot_distance(
-        SLOT_W'(s), slot_oldest_q
-    ) < int'(slot_closed_q)) || (slot_open_q == SLOT_W'(s)) ||
-        (merge_valid_q && merge_slot_q == SLOT_W'(s));
+        SLOT_W'(unsigned'(s)), slot_oldest_q
+    ) < 32'(slot_closed_q)) || (slot_open_q == SLOT_W'(unsigned'(s))) ||
+        (merge_valid_q && merge_slot_q == SLOT_W'(unsigned'(s)));
 
     a_dirty_only_when_open :
     assert property ((delta_dirty_q[s] & ~$past(
         delta_dirty_q[s]
     )) != '0 |-> $past(
-        slot_open_q == SLOT_W'(s) && slot_closed_q != SLOTS_FULL && beat.valid && !flush
+        slot_open_q == SLOT_W'(unsigned'(s)) && slot_closed_q != SLOTS_FULL && beat.valid && !flush
     ));
 
     a_free_slot_clean :
@@ -147,7 +151,7 @@ module bya_state_ckpt_chk
       ) && delta_code_q[s][i] != $past(
           delta_code_q[s][i]
       ) |-> $past(
-          slot_open_q == SLOT_W'(s)
+          slot_open_q == SLOT_W'(unsigned'(s))
       ));
     end
   end
@@ -216,11 +220,7 @@ module bya_state_ckpt_chk
   assert property ($rose(port.active) |-> port.index == '0);
 
   a_stream_in_order :
-  assert property (port.write && $past(
-      port.write
-  ) |-> port.index == $past(
-      port.index
-  ) + IMAGE_IDX_W'(1));
+  assert property (port.write && $past(port.write) |-> port.index == $past(port.index) + 1'b1);
 
   a_whole_image_written :
   assert property (!port.active && $past(
@@ -235,7 +235,7 @@ module bya_state_ckpt_chk
 
   a_restore_in_budget :
   assert property (ckpt_rcv_restore_done_q_o |->
-                   restore_pending_q && int'(restore_cycles_q) <= RESTORE_CYCLES_MAX);
+                   restore_pending_q && 32'(restore_cycles_q) <= RESTORE_CYCLES_MAX);
 
   a_read_after_merge :
   assert property (restore_read |-> !merge_valid_q && !confirm_accept);

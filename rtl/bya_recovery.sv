@@ -107,8 +107,7 @@ module bya_recovery
   // verilator lint_off UNUSEDSIGNAL
   // Every access is served alike, whatever its protection attributes. A replay difference
   // is recovered by the replay log itself, so its fault report is no fault event.
-  (* maybe_unused *)
-  logic unused_inputs;
+  wire unused_inputs;
   assign unused_inputs = ^{apb_pprot_i, sig_rcv_confirm_q_i.epoch, log_rcv_fault_q_i};
   // verilator lint_on UNUSEDSIGNAL
 

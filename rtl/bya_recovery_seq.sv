@@ -192,8 +192,7 @@ module bya_recovery_seq
 
   // verilator lint_off UNUSEDSIGNAL
   // The valid bit of the chosen fault is implied by fault_any
-  (* maybe_unused *)
-  logic unused_valid;
+  wire unused_valid;
   assign unused_valid = first_fault.valid;
   // verilator lint_on UNUSEDSIGNAL
 

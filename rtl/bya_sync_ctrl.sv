@@ -535,8 +535,7 @@ module bya_sync_ctrl
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
   // Registered primary beat, other cfg fields and bundle fields belong to other units
-  (* maybe_unused *)
-  logic unused_inputs;
+  wire unused_inputs;
   assign unused_inputs = ^{
       sig_sync_pri_commit_q_i,
       sig_sync_confirm_q_i.epoch,

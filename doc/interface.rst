@@ -388,6 +388,9 @@ for its older instructions to be confirmed, for the checker's matching
 request or for a pending apply. Waits on the AXI bus itself are not counted.
 CLR_COUNTERS clears the counters from CYCLES_LO to REPLAY_DIFFS and
 STATUS[7]. STATUS[7] is set when a replay ends at a difference (section 8).
+A difference in the cycle of a clear is kept. A read of CYCLES_LO latches
+CYCLES_HI, so a read of CYCLES_LO followed by CYCLES_HI gives one 64-bit
+value.
 
 A region mask must be a contiguous run of ones from bit 31 and the base must
 have no bit set outside the mask. SPEC_MASK must in addition have bits [1:0]
@@ -416,7 +419,7 @@ The fault record latches at the first fault event after reset or after
 CTRL.CLR_FAULT. A fault event that exceeds the retry budget is recorded with
 cause BUDGET, not with its own cause. When several units report a fault in
 the same cycle, the record keeps the first of signature unit, sync
-controller, memory path and replay log, in that order.
+controller and memory path, in that order.
 
 7.3 Parameter apply
 -------------------

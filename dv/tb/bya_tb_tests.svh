@@ -24,13 +24,19 @@
     apb_expect(REG_RETRY_WINDOW, RETRY_WINDOW_RESET, "RETRY_WINDOW");
     apb_expect(REG_WATCHDOG, 32'(WATCHDOG_RESET), "WATCHDOG");
     apb_expect(REG_ECC_INJECT, 32'h0, "ECC_INJECT");
+    apb_expect(REG_SPEC_BASE, 32'h0, "SPEC_BASE");
+    apb_expect(REG_SPEC_MASK, 32'h0, "SPEC_MASK");
+    apb_expect(REG_SPEC_BASE + REG_ACTIVE_OFFSET, 32'h0, "active SPEC_BASE");
+    apb_expect(REG_SPEC_MASK + REG_ACTIVE_OFFSET, 32'h0, "active SPEC_MASK");
     for (int unsigned offset = REG_DELAY; offset <= REG_WATCHDOG; offset += 4) begin
       logic [31:0] shadow;
       apb_read(12'(offset), shadow);
       apb_expect(12'(offset) + REG_ACTIVE_OFFSET, shadow, "active copy");
     end
     apb_read(REG_STATUS, value);
-    if (value[5:0] != 0 || value[9:8] != 0) tb_error($sformatf("STATUS 0x%08x after reset", value));
+    if (value[5:0] != 0 || value[STATUS_REPLAY_DIFF] || value[9:8] != 0) begin
+      tb_error($sformatf("STATUS 0x%08x after reset", value));
+    end
     if (!value[STATUS_IDLE]) tb_error("STATUS.idle low after reset");
     for (int unsigned offset = REG_FAULT_CAUSE; offset <= REG_WERR_ADDR; offset += 4) begin
       apb_expect(12'(offset), 32'h0, "fault record");
@@ -39,6 +45,7 @@
     apb_expect(REG_CONFIRMED_EPOCHS, 32'h0, "CONFIRMED_EPOCHS");
     apb_expect(REG_ROLLBACKS, 32'h0, "ROLLBACKS");
     apb_expect(REG_ECC_CORRECTED, 32'h0, "ECC_CORRECTED");
+    apb_expect(REG_REPLAY_DIFFS, 32'h0, "REPLAY_DIFFS");
 
     // Cycle counter against the testbench count
     apb_read(REG_CYCLES_LO, value);
@@ -48,7 +55,7 @@
     apb_expect(REG_CYCLES_HI, 32'h0, "CYCLES_HI");
 
     // Unmapped addresses
-    unmapped = '{12'h038, 12'h03C, 12'h0A8, 12'h0D8, 12'h100, 12'hFFC};
+    unmapped = '{12'h040, 12'h074, 12'h0A8, 12'h0DC, 12'h100, 12'hFFC};
     foreach (unmapped[i]) begin
       apb_read(unmapped[i], value, 1'b1);
       apb_write(unmapped[i], 32'h1, 1'b1);

@@ -83,6 +83,7 @@ module bya_store_fifo
     REQ_STORE,
     REQ_LOAD,
     REQ_DEVICE,
+    REQ_HELD,
     REQ_REPLAY,
     REQ_READ
   } request_state_e;
@@ -130,18 +131,25 @@ module bya_store_fifo
   logic          request_load;
   logic          request_replay;
   logic          request_device_state;
+  logic          request_held_state;
   logic          request_read;
   logic          fetch_accept;
   logic          request_device;
+  logic          request_spec;
   logic          accept_store;
   logic          accept_load;
   logic          accept_device;
+  logic          apply_hold;
 
   assign fetch_accept = pri_mem_fetch_req_i.valid && pri_mem_core_in_i.fetch_ready && intake_open;
   assign data_accept  = pri_mem_data_req_i.valid && pri_mem_core_in_i.data_ready && intake_open &&
                         request_idle;
 
   assign request_device = device_class(pri_mem_data_req_i.addr, cfg_i);
+  assign request_spec = in_spec_window(
+      pri_mem_data_req_i.addr, cfg_i.spec_en, cfg_i.spec_base, cfg_i.spec_mask
+  );
+  assign apply_hold = sync_mem_apply_hold_q_i;
   assign accept_store = data_accept && pri_mem_data_req_i.write;
   assign accept_load = data_accept && !pri_mem_data_req_i.write && !request_device;
   assign accept_device = data_accept && !pri_mem_data_req_i.write && request_device;
@@ -266,36 +274,79 @@ module bya_store_fifo
   );
 
   // ==========================================================================
+  // Device-class load classes
+  // ==========================================================================
+  // The window compare is registered at acceptance so that the issue path
+  // carries no second compare. A request held for an apply takes its class
+  // again from the new regions in the cycle the hold falls.
+  logic spec_q;
+  logic reclassify;
+  logic held_device;
+  logic held_spec;
+  logic replay_over_q;
+  logic replay_miss;
+  logic replay;
+
+  assign reclassify = request_held_state && !apply_hold && !flush;
+  assign held_device = device_class(request_q.addr, cfg_i);
+  assign held_spec = in_spec_window(
+      request_q.addr, cfg_i.spec_en, cfg_i.spec_base, cfg_i.spec_mask
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) spec_q <= 1'b0;
+    else if (data_accept) spec_q <= request_spec;
+    else if (reclassify) spec_q <= held_spec;
+  end
+
+  // A miss from the log ends replay for this load and every later one, even
+  // while the log still reports replay for a cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) replay_over_q <= 1'b0;
+    else if (flush || !log_mem_replay_q_i) replay_over_q <= 1'b0;
+    else if (replay_miss) replay_over_q <= 1'b1;
+  end
+
+  assign replay = log_mem_replay_q_i && !replay_over_q;
+
+  // ==========================================================================
   // Device-class load checks
   // ==========================================================================
-  // The checker core must present the same load for the same instruction
-  // before the primary's load may touch the device.
-  logic               replay;
+  // A checked read needs every older instruction confirmed and the checker's
+  // own request for the same instruction. The checker's request is recorded
+  // from acceptance on, through an apply hold or a replay request, because it
+  // comes exactly D cycles after the primary's whatever the load's class.
   logic               checker_handshake;
   logic               checker_same_idx;
   logic               checker_match;
   logic               checker_ok_q;
   logic               devreq_fault_q;
+  logic               listening;
   logic               watching;
   logic [TIMER_W-1:0] devreq_timer_q;
   logic [TIMER_W-1:0] devreq_limit;
   logic               devreq_fault;
+  logic               checked_ready;
   logic               device_clear;
   logic               device_ready;
   logic               device_held;
   logic               replay_request;
+  logic               held_for_apply;
 
-  assign replay = log_mem_replay_q_i;
   assign checker_handshake = chk_mem_data_req_i.valid && chk_mem_core_in_i.data_ready;
   assign checker_same_idx = checker_handshake && (sync_mem_chk_idx_q_i == request_q.idx);
   assign checker_match     = checker_same_idx && !chk_mem_data_req_i.write &&
                              (chk_mem_data_req_i.addr == request_q.addr) &&
                              (chk_mem_data_req_i.size == request_q.size);
-  assign watching = request_device_state && !replay && !checker_ok_q && !devreq_fault_q && !flush;
+  assign listening = (request_device_state || request_held_state || request_replay) &&
+                     !checker_ok_q && !devreq_fault_q && !flush;
+  assign watching = request_device_state && !replay && !spec_q && !apply_hold && !checker_ok_q &&
+                    !devreq_fault_q && !flush;
   assign devreq_limit = TIMER_W'(cfg_i.delay) + TIMER_W'(DEVREQ_MARGIN);
   assign devreq_fault      = watching && (checker_same_idx ? !checker_match :
                                                              (devreq_timer_q >= devreq_limit));
 
+  // The timer saturates, since a hold can last far past the limit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       checker_ok_q   <= 1'b0;
@@ -305,21 +356,27 @@ module bya_store_fifo
       checker_ok_q   <= 1'b0;
       devreq_fault_q <= 1'b0;
       devreq_timer_q <= '0;
-    end else if (watching) begin
-      checker_ok_q   <= checker_match;
-      devreq_fault_q <= devreq_fault;
-      devreq_timer_q <= devreq_timer_q + 1'b1;
+    end else begin
+      if (listening) checker_ok_q <= checker_match;
+      if (devreq_fault) devreq_fault_q <= 1'b1;
+      if (listening && !(&devreq_timer_q)) devreq_timer_q <= devreq_timer_q + 1'b1;
     end
   end
 
   // The checker's match in this cycle may issue the read at once. This puts
   // one index and address compare in front of the read issue, and nothing else.
-  assign device_clear   = request_device_state && !replay && !device_pending_q &&
+  assign device_clear   = request_device_state && !replay && !apply_hold && !device_pending_q &&
                           !log_mem_full_q_i && !devreq_fault_q;
-  assign device_ready = device_clear && (checker_ok_q || checker_match);
-  assign device_held    = !flush && (accept_device ||
-                                     (request_device_state && !replay && !device_ready));
-  assign replay_request = request_device_state && replay && !flush;
+  assign checked_ready = sync_mem_confirmed_q_i && (checker_ok_q || checker_match);
+  assign device_ready = device_clear && (spec_q || checked_ready);
+  assign held_for_apply = apply_hold && (request_device_state || request_held_state);
+
+  // The acceptance cycle of a read in the window is its compare register,
+  // not a wait, so it is not counted as held.
+  assign device_held = !flush && ((accept_device && (!request_spec || apply_hold)) ||
+                                  request_held_state ||
+                                  (request_device_state && !replay && !device_ready));
+  assign replay_request = request_device_state && replay && !apply_hold && !flush;
 
   // ==========================================================================
   // Read path
@@ -419,25 +476,31 @@ module bya_store_fifo
   logic device_rsp;
   logic replay_rsp;
 
-  assign device_rsp = device_rsp_valid && !device_rsp_orphan && request_read;
-  assign replay_rsp = request_replay && log_mem_rsp_q_i.valid && !flush;
+  assign device_rsp  = device_rsp_valid && !device_rsp_orphan && request_read;
+  assign replay_rsp  = request_replay && log_mem_rsp_q_i.valid && !log_mem_rsp_q_i.miss && !flush;
+  assign replay_miss = request_replay && log_mem_rsp_q_i.valid && log_mem_rsp_q_i.miss && !flush;
 
   always_comb begin
     request_state_d = request_state_q;
     unique case (request_state_q)
       REQ_IDLE: begin
         if (accept_store && !can_reserve) request_state_d = REQ_STORE;
-        else if (accept_device) request_state_d = REQ_DEVICE;
+        else if (accept_device) request_state_d = apply_hold ? REQ_HELD : REQ_DEVICE;
         else if (accept_load) request_state_d = data_grant ? REQ_READ : REQ_LOAD;
       end
-      REQ_STORE:  if (store_rsp) request_state_d = REQ_IDLE;
-      REQ_LOAD:   if (data_grant) request_state_d = REQ_READ;
+      REQ_STORE: if (store_rsp) request_state_d = REQ_IDLE;
+      REQ_LOAD:  if (data_grant) request_state_d = REQ_READ;
       REQ_DEVICE: begin
-        if (replay_request) request_state_d = REQ_REPLAY;
+        if (apply_hold) request_state_d = REQ_HELD;
+        else if (replay_request) request_state_d = REQ_REPLAY;
         else if (data_grant) request_state_d = REQ_READ;
       end
-      REQ_REPLAY: if (replay_rsp) request_state_d = REQ_IDLE;
-      REQ_READ:   if (load_rsp_valid || device_rsp) request_state_d = REQ_IDLE;
+      REQ_HELD:  if (reclassify) request_state_d = held_device ? REQ_DEVICE : REQ_LOAD;
+      REQ_REPLAY: begin
+        if (replay_rsp) request_state_d = REQ_IDLE;
+        else if (replay_miss) request_state_d = REQ_DEVICE;
+      end
+      REQ_READ:  if (load_rsp_valid || device_rsp) request_state_d = REQ_IDLE;
     endcase
     if (flush) request_state_d = REQ_IDLE;
   end
@@ -452,6 +515,7 @@ module bya_store_fifo
   assign request_load         = request_state_q == REQ_LOAD;
   assign request_replay       = request_state_q == REQ_REPLAY;
   assign request_device_state = request_state_q == REQ_DEVICE;
+  assign request_held_state   = request_state_q == REQ_HELD;
   assign request_read         = request_state_q == REQ_READ;
 
   // ==========================================================================
@@ -511,6 +575,9 @@ module bya_store_fifo
   // Status and fault
   // ==========================================================================
   logic               owed;
+  logic               device_waiting;
+  logic               beat_last;
+  logic               device_busy_d;
   logic [COUNT_W-1:0] count_status;
 
   always_comb begin
@@ -518,8 +585,22 @@ module bya_store_fifo
     count_status[PTR_W:0] = entry_count;
   end
 
-  assign owed = !request_idle || pri_mem_data_req_i.valid ||
+  // A request held for an apply is not owed, since the apply waits for
+  // everything owed and would otherwise never start.
+  assign owed = (!request_idle && !held_for_apply) || pri_mem_data_req_i.valid ||
                 pri_mem_fetch_req_i.valid || fetch_pending;
+  assign device_waiting = request_device_state && !replay && !apply_hold;
+
+  // Device read issued or answered from the log, until its load commits. The
+  // load is the next instruction, so its last beat is the next one.
+  assign beat_last = pri_mem_commit_i.valid && pri_mem_commit_i.last;
+
+  always_comb begin
+    device_busy_d = mem_sync_status_q_o.device_busy;
+    if (beat_last) device_busy_d = 1'b0;
+    if ((data_grant && request_device_state) || replay_rsp) device_busy_d = 1'b1;
+    if (flush) device_busy_d = 1'b0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -528,9 +609,11 @@ module bya_store_fifo
     end else begin
       mem_sync_status_q_o.request_held <= store_held || device_held;
       mem_sync_status_q_o.store_wait <= request_store && !can_reserve;
-      mem_sync_status_q_o.devload_wait_unconf <= request_device_state && !replay &&
-                                                 device_unconfirmed_q;
-      mem_sync_status_q_o.devload_wait_log <= request_device_state && !replay && log_mem_full_q_i;
+      mem_sync_status_q_o.devload_wait_unconf <= device_waiting && device_unconfirmed_q;
+      mem_sync_status_q_o.devload_wait_log <= device_waiting && log_mem_full_q_i;
+      mem_sync_status_q_o.devload_wait_confirm <= device_waiting && !spec_q &&
+                                                  !sync_mem_confirmed_q_i;
+      mem_sync_status_q_o.device_busy <= device_busy_d;
       mem_sync_status_q_o.high_water <= entry_count >= (PTR_W + 1)'(HIGH_WATER);
       mem_sync_status_q_o.owed <= owed;
       mem_sync_status_q_o.count <= count_status;

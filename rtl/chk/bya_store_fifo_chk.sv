@@ -15,15 +15,24 @@ module bya_store_fifo_chk
     input logic                                                            rst_ni,
     // Only some fields of the shared structs are watched
     // verilator lint_off UNUSEDSIGNAL
+    input bya_cfg_t                                                        cfg_i,
     input bya_rollback_t                                                   rcv_mem_ctl_q_i,
+    input bya_commit_beat_t                                                pri_mem_commit_i,
     input bya_data_req_t                                                   pri_mem_data_req_i,
+    input bya_fetch_req_t                                                  pri_mem_fetch_req_i,
     input bya_core_in_t                                                    pri_mem_core_in_i,
+    input bya_data_req_t                                                   chk_mem_data_req_i,
+    input bya_core_in_t                                                    chk_mem_core_in_i,
+    input bya_instr_idx_t                                                  sync_mem_chk_idx_q_i,
+    input logic                                                            sync_mem_confirmed_q_i,
+    input logic                                                            sync_mem_apply_hold_q_i,
     input bya_core_in_t                                                    mem_stg_bundle_d_o,
     input bya_mem_status_t                                                 mem_sync_status_q_o,
     input bya_fault_t                                                      mem_rcv_fault_q_o,
     input bya_devread_alloc_t                                              mem_log_alloc_d_o,
     input bya_devread_done_t                                               mem_log_done_d_o,
     input bya_devread_alloc_t                                              mem_log_replay_req_d_o,
+    input bya_replay_rsp_t                                                 log_mem_rsp_q_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic                                                            log_mem_full_q_i,
     input logic                                                            axi_awvalid_o,
@@ -83,6 +92,10 @@ module bya_store_fifo_chk
     input logic                                                            request_store,
     input logic                                                            request_device,
     input logic                                                            request_read,
+    input logic                                                            request_held,
+    input logic                                                            request_replay,
+    input logic                                                            replay,
+    input logic                                                            spec_q,
     input logic               [$clog2(READ_OUTSTANDING+1)-1:0]             fetch_owed_q,
     input logic                                                            checker_ok_q
 );
@@ -283,7 +296,8 @@ module bya_store_fifo_chk
 
   a_owed_while_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !request_idle |=> mem_sync_status_q_o.owed);
+      !request_idle && !(sync_mem_apply_hold_q_i && (request_held || request_device)) |=>
+      mem_sync_status_q_o.owed);
 
   a_fetch_rsp_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -316,8 +330,8 @@ module bya_store_fifo_chk
   // A device load leaves in the cycle its last condition is met
   a_device_at_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      device_clear && (checker_ok_q || checker_match) && ar_free && !flush |->
-      mem_log_alloc_d_o.valid);
+      device_clear && (spec_q || (sync_mem_confirmed_q_i && (checker_ok_q || checker_match))) &&
+      ar_free && !flush |-> mem_log_alloc_d_o.valid);
 
   // Held status follows every wait that is not on the bus
   a_held_set :
@@ -327,7 +341,7 @@ module bya_store_fifo_chk
   a_held_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_sync_status_q_o.request_held |-> $past(
-      accept_store || accept_device || request_store || request_device
+      accept_store || accept_device || request_store || request_device || request_held
   ));
 
   a_held_not_answered :
@@ -355,9 +369,143 @@ module bya_store_fifo_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_log_alloc_d_o.valid |-> request_device && !device_pending_q && !log_mem_full_q_i);
 
-  a_devread_checked :
+  // A checked read leaves only with every older instruction confirmed and
+  // the checker's request for the same index, address and size. The record
+  // of the checker's last read request is kept here, apart from the design.
+  logic                        checker_read;
+  logic                        checker_seen_q;
+  bya_instr_idx_t              checker_idx_q;
+  logic           [ADDR_W-1:0] checker_addr_q;
+  logic           [SIZE_W-1:0] checker_size_q;
+  logic                        checker_same_now;
+  logic                        checker_same_before;
+  logic                        alloc_in_window;
+
+  assign checker_read = chk_mem_data_req_i.valid && chk_mem_core_in_i.data_ready &&
+      !chk_mem_data_req_i.write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checker_seen_q <= 1'b0;
+    end else if (flush) begin
+      checker_seen_q <= 1'b0;
+    end else if (checker_read) begin
+      checker_seen_q <= 1'b1;
+      checker_idx_q  <= sync_mem_chk_idx_q_i;
+      checker_addr_q <= chk_mem_data_req_i.addr;
+      checker_size_q <= chk_mem_data_req_i.size;
+    end
+  end
+
+  assign checker_same_now = checker_read && sync_mem_chk_idx_q_i == mem_log_alloc_d_o.idx &&
+      chk_mem_data_req_i.addr == mem_log_alloc_d_o.addr &&
+      chk_mem_data_req_i.size == mem_log_alloc_d_o.size;
+  assign checker_same_before = checker_seen_q && checker_idx_q == mem_log_alloc_d_o.idx &&
+      checker_addr_q == mem_log_alloc_d_o.addr && checker_size_q == mem_log_alloc_d_o.size;
+  assign alloc_in_window = in_spec_window(
+      mem_log_alloc_d_o.addr, cfg_i.spec_en, cfg_i.spec_base, cfg_i.spec_mask
+  );
+
+  a_checked_read_confirmed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_log_alloc_d_o.valid |-> checker_ok_q || checker_match);
+      mem_log_alloc_d_o.valid && !alloc_in_window |-> sync_mem_confirmed_q_i);
+
+  a_checked_read_matched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_log_alloc_d_o.valid && !alloc_in_window |-> checker_same_now || checker_same_before);
+
+  a_spec_read_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_log_alloc_d_o.valid |-> spec_q == alloc_in_window);
+
+  a_wait_confirm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_device && !replay && !sync_mem_apply_hold_q_i && !spec_q &&
+      !sync_mem_confirmed_q_i |=> mem_sync_status_q_o.devload_wait_confirm);
+
+  a_wait_confirm_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_sync_status_q_o.devload_wait_confirm |-> $past(
+      request_device && !spec_q && !sync_mem_confirmed_q_i
+  ));
+
+  // ==========================================================================
+  // Apply hold
+  // ==========================================================================
+  a_hold_no_ar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sync_mem_apply_hold_q_i |-> !mem_log_alloc_d_o.valid && !mem_log_replay_req_d_o.valid);
+
+  a_hold_keeps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (request_held || request_device) && sync_mem_apply_hold_q_i && !flush |=> request_held);
+
+  a_hold_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept_device && sync_mem_apply_hold_q_i && !flush |=> request_held);
+
+  // The held request is classified again in the first cycle without the hold
+  a_hold_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_held && !sync_mem_apply_hold_q_i |=> !request_held);
+
+  a_hold_not_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_held && sync_mem_apply_hold_q_i && !pri_mem_data_req_i.valid &&
+      !pri_mem_fetch_req_i.valid && fetch_owed_q == '0 |=> !mem_sync_status_q_o.owed);
+
+  a_hold_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_held && !flush |=> mem_sync_status_q_o.request_held);
+
+  // ==========================================================================
+  // Device busy
+  // ==========================================================================
+  logic device_busy;
+  logic beat_last;
+
+  assign device_busy = mem_sync_status_q_o.device_busy;
+  assign beat_last   = pri_mem_commit_i.valid && pri_mem_commit_i.last;
+
+  a_busy_on_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mem_log_alloc_d_o.valid || replay_rsp) && !flush |=> device_busy);
+
+  a_busy_rise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      device_busy
+  ) |-> $past(
+      mem_log_alloc_d_o.valid || replay_rsp
+  ));
+
+  a_busy_until_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      device_busy && !beat_last && !flush |=> device_busy);
+
+  a_busy_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      device_busy && (beat_last || flush) && !mem_log_alloc_d_o.valid && !replay_rsp |=>
+      !device_busy);
+
+  a_busy_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |=> !device_busy);
+
+  a_busy_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_held |-> !device_busy);
+
+  // ==========================================================================
+  // Replay
+  // ==========================================================================
+  // A miss sends the load back to normal issue, and no later load of the
+  // same replay asks the log again
+  a_miss_to_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      request_replay && log_mem_rsp_q_i.valid && log_mem_rsp_q_i.miss && !flush |=>
+      request_device && !replay);
+
+  a_miss_not_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_mem_rsp_q_i.valid && log_mem_rsp_q_i.miss |-> !replay_rsp);
 
   a_devread_on_ar :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -385,75 +533,88 @@ endmodule
 bind bya_store_fifo bya_store_fifo_chk #(
     .DEPTH(DEPTH)
 ) u_store_fifo_chk (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .rcv_mem_ctl_q_i       (rcv_mem_ctl_q_i),
-    .pri_mem_data_req_i    (pri_mem_data_req_i),
-    .pri_mem_core_in_i     (pri_mem_core_in_i),
-    .mem_stg_bundle_d_o    (mem_stg_bundle_d_o),
-    .mem_sync_status_q_o   (mem_sync_status_q_o),
-    .mem_rcv_fault_q_o     (mem_rcv_fault_q_o),
-    .mem_log_alloc_d_o     (mem_log_alloc_d_o),
-    .mem_log_done_d_o      (mem_log_done_d_o),
-    .mem_log_replay_req_d_o(mem_log_replay_req_d_o),
-    .log_mem_full_q_i      (log_mem_full_q_i),
-    .axi_awvalid_o         (axi_awvalid_o),
-    .axi_awready_i         (axi_awready_i),
-    .axi_awaddr_o          (axi_awaddr_o),
-    .axi_awprot_o          (axi_awprot_o),
-    .axi_awlen_o           (axi_awlen_o),
-    .axi_awsize_o          (axi_awsize_o),
-    .axi_awburst_o         (axi_awburst_o),
-    .axi_wvalid_o          (axi_wvalid_o),
-    .axi_wready_i          (axi_wready_i),
-    .axi_wdata_o           (axi_wdata_o),
-    .axi_wstrb_o           (axi_wstrb_o),
-    .axi_wlast_o           (axi_wlast_o),
-    .axi_bvalid_i          (axi_bvalid_i),
-    .axi_bready_o          (axi_bready_o),
-    .axi_arvalid_o         (axi_arvalid_o),
-    .axi_arready_i         (axi_arready_i),
-    .axi_araddr_o          (axi_araddr_o),
-    .axi_arprot_o          (axi_arprot_o),
-    .axi_arlen_o           (axi_arlen_o),
-    .axi_arsize_o          (axi_arsize_o),
-    .axi_arburst_o         (axi_arburst_o),
-    .axi_rvalid_i          (axi_rvalid_i),
-    .axi_rready_o          (axi_rready_o),
-    .entry_state           (u_entries.state_q),
-    .entry_word            (entry_word),
-    .entry_live            (entry_live),
-    .head_q                (u_entries.head_q),
-    .drain_q               (u_entries.drain_q),
-    .confirm_q             (u_entries.confirm_q),
-    .tail_q                (u_entries.tail_q),
-    .entry_count           (entry_count),
-    .reserved_q            (reserved_q),
-    .store_commit          (store_commit),
-    .store_rsp             (store_rsp),
-    .store_now             (store_now),
-    .store_held            (store_held),
-    .accept_store          (accept_store),
-    .accept_load           (accept_load),
-    .accept_device         (accept_device),
-    .data_grant            (data_grant),
-    .device_held           (device_held),
-    .device_clear          (device_clear),
-    .checker_match         (checker_match),
-    .drain_issue           (drain_issue),
-    .lookup                (lookup),
-    .lookup_word           (lookup_word),
-    .load_rsp_valid        (load_rsp_valid),
-    .device_rsp_valid      (device_rsp_valid),
-    .device_rsp            (device_rsp),
-    .replay_rsp            (replay_rsp),
-    .device_pending_q      (device_pending_q),
-    .read_count_q          (u_read.read_count),
-    .write_count_q         (u_drain.outstanding_q),
-    .request_idle          (request_idle),
-    .request_store         (request_store),
-    .request_device        (request_device_state),
-    .request_read          (request_read),
-    .fetch_owed_q          (u_read.fetch_owed_q),
-    .checker_ok_q          (checker_ok_q)
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .cfg_i                  (cfg_i),
+    .rcv_mem_ctl_q_i        (rcv_mem_ctl_q_i),
+    .pri_mem_commit_i       (pri_mem_commit_i),
+    .pri_mem_data_req_i     (pri_mem_data_req_i),
+    .pri_mem_fetch_req_i    (pri_mem_fetch_req_i),
+    .pri_mem_core_in_i      (pri_mem_core_in_i),
+    .chk_mem_data_req_i     (chk_mem_data_req_i),
+    .chk_mem_core_in_i      (chk_mem_core_in_i),
+    .sync_mem_chk_idx_q_i   (sync_mem_chk_idx_q_i),
+    .sync_mem_confirmed_q_i (sync_mem_confirmed_q_i),
+    .sync_mem_apply_hold_q_i(sync_mem_apply_hold_q_i),
+    .log_mem_rsp_q_i        (log_mem_rsp_q_i),
+    .mem_stg_bundle_d_o     (mem_stg_bundle_d_o),
+    .mem_sync_status_q_o    (mem_sync_status_q_o),
+    .mem_rcv_fault_q_o      (mem_rcv_fault_q_o),
+    .mem_log_alloc_d_o      (mem_log_alloc_d_o),
+    .mem_log_done_d_o       (mem_log_done_d_o),
+    .mem_log_replay_req_d_o (mem_log_replay_req_d_o),
+    .log_mem_full_q_i       (log_mem_full_q_i),
+    .axi_awvalid_o          (axi_awvalid_o),
+    .axi_awready_i          (axi_awready_i),
+    .axi_awaddr_o           (axi_awaddr_o),
+    .axi_awprot_o           (axi_awprot_o),
+    .axi_awlen_o            (axi_awlen_o),
+    .axi_awsize_o           (axi_awsize_o),
+    .axi_awburst_o          (axi_awburst_o),
+    .axi_wvalid_o           (axi_wvalid_o),
+    .axi_wready_i           (axi_wready_i),
+    .axi_wdata_o            (axi_wdata_o),
+    .axi_wstrb_o            (axi_wstrb_o),
+    .axi_wlast_o            (axi_wlast_o),
+    .axi_bvalid_i           (axi_bvalid_i),
+    .axi_bready_o           (axi_bready_o),
+    .axi_arvalid_o          (axi_arvalid_o),
+    .axi_arready_i          (axi_arready_i),
+    .axi_araddr_o           (axi_araddr_o),
+    .axi_arprot_o           (axi_arprot_o),
+    .axi_arlen_o            (axi_arlen_o),
+    .axi_arsize_o           (axi_arsize_o),
+    .axi_arburst_o          (axi_arburst_o),
+    .axi_rvalid_i           (axi_rvalid_i),
+    .axi_rready_o           (axi_rready_o),
+    .entry_state            (u_entries.state_q),
+    .entry_word             (entry_word),
+    .entry_live             (entry_live),
+    .head_q                 (u_entries.head_q),
+    .drain_q                (u_entries.drain_q),
+    .confirm_q              (u_entries.confirm_q),
+    .tail_q                 (u_entries.tail_q),
+    .entry_count            (entry_count),
+    .reserved_q             (reserved_q),
+    .store_commit           (store_commit),
+    .store_rsp              (store_rsp),
+    .store_now              (store_now),
+    .store_held             (store_held),
+    .accept_store           (accept_store),
+    .accept_load            (accept_load),
+    .accept_device          (accept_device),
+    .data_grant             (data_grant),
+    .device_held            (device_held),
+    .device_clear           (device_clear),
+    .checker_match          (checker_match),
+    .drain_issue            (drain_issue),
+    .lookup                 (lookup),
+    .lookup_word            (lookup_word),
+    .load_rsp_valid         (load_rsp_valid),
+    .device_rsp_valid       (device_rsp_valid),
+    .device_rsp             (device_rsp),
+    .replay_rsp             (replay_rsp),
+    .device_pending_q       (device_pending_q),
+    .read_count_q           (u_read.read_count),
+    .write_count_q          (u_drain.outstanding_q),
+    .request_idle           (request_idle),
+    .request_store          (request_store),
+    .request_device         (request_device_state),
+    .request_read           (request_read),
+    .request_held           (request_held_state),
+    .request_replay         (request_replay),
+    .replay                 (replay),
+    .spec_q                 (spec_q),
+    .fetch_owed_q           (u_read.fetch_owed_q),
+    .checker_ok_q           (checker_ok_q)
 );

@@ -48,6 +48,8 @@ module bya_store_fifo_tb
   logic                            ctl_safe_state;
   logic                            log_full;
   logic                            log_replay;
+  logic                            sync_confirmed;
+  logic                            apply_hold;
   bya_replay_rsp_t                 log_rsp;
   bya_core_in_t                    bundle_d;
   bya_mem_status_t                 status;
@@ -81,58 +83,60 @@ module bya_store_fifo_tb
   bya_store_fifo #(
       .DEPTH(DEPTH)
   ) u_dut (
-      .clk_i                 (clk),
-      .rst_ni                (rst_n),
-      .cfg_i                 (cfg),
-      .pri_mem_commit_i      (commit),
-      .pri_mem_fetch_req_i   (fetch_req),
-      .pri_mem_data_req_i    (data_req),
-      .chk_mem_data_req_i    (chk_data_req),
-      .pri_mem_core_in_i     (pri_in_q),
-      .chk_mem_core_in_i     (chk_in),
-      .sync_mem_epoch_q_i    (epoch),
-      .sync_mem_pri_idx_q_i  (pri_idx),
-      .sync_mem_chk_idx_q_i  (chk_idx),
-      .sig_mem_confirm_q_i   (confirm),
-      .rcv_mem_ctl_q_i       (ctl),
-      .log_mem_full_q_i      (log_full),
-      .log_mem_replay_q_i    (log_replay),
-      .log_mem_rsp_q_i       (log_rsp),
-      .mem_stg_bundle_d_o    (bundle_d),
-      .mem_sync_status_q_o   (status),
-      .mem_rcv_fault_q_o     (fault),
-      .mem_rcv_werr_q_o      (werr),
-      .mem_rcv_werr_addr_q_o (werr_addr),
-      .mem_log_alloc_d_o     (alloc),
-      .mem_log_done_d_o      (done),
-      .mem_log_replay_req_d_o(replay_req),
-      .axi_awvalid_o         (awvalid),
-      .axi_awready_i         (awready),
-      .axi_awaddr_o          (awaddr),
-      .axi_awprot_o          (awprot),
-      .axi_awlen_o           (awlen),
-      .axi_awsize_o          (awsize),
-      .axi_awburst_o         (awburst),
-      .axi_wvalid_o          (wvalid),
-      .axi_wready_i          (wready),
-      .axi_wdata_o           (wdata),
-      .axi_wstrb_o           (wstrb),
-      .axi_wlast_o           (wlast),
-      .axi_bvalid_i          (bvalid),
-      .axi_bready_o          (bready),
-      .axi_bresp_i           (bresp),
-      .axi_arvalid_o         (arvalid),
-      .axi_arready_i         (arready),
-      .axi_araddr_o          (araddr),
-      .axi_arprot_o          (arprot),
-      .axi_arlen_o           (arlen),
-      .axi_arsize_o          (arsize),
-      .axi_arburst_o         (arburst),
-      .axi_rvalid_i          (rvalid),
-      .axi_rready_o          (rready),
-      .axi_rdata_i           (rdata),
-      .axi_rresp_i           (rresp),
-      .axi_rlast_i           (rlast)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .cfg_i                  (cfg),
+      .pri_mem_commit_i       (commit),
+      .pri_mem_fetch_req_i    (fetch_req),
+      .pri_mem_data_req_i     (data_req),
+      .chk_mem_data_req_i     (chk_data_req),
+      .pri_mem_core_in_i      (pri_in_q),
+      .chk_mem_core_in_i      (chk_in),
+      .sync_mem_epoch_q_i     (epoch),
+      .sync_mem_pri_idx_q_i   (pri_idx),
+      .sync_mem_chk_idx_q_i   (chk_idx),
+      .sync_mem_confirmed_q_i (sync_confirmed),
+      .sync_mem_apply_hold_q_i(apply_hold),
+      .sig_mem_confirm_q_i    (confirm),
+      .rcv_mem_ctl_q_i        (ctl),
+      .log_mem_full_q_i       (log_full),
+      .log_mem_replay_q_i     (log_replay),
+      .log_mem_rsp_q_i        (log_rsp),
+      .mem_stg_bundle_d_o     (bundle_d),
+      .mem_sync_status_q_o    (status),
+      .mem_rcv_fault_q_o      (fault),
+      .mem_rcv_werr_q_o       (werr),
+      .mem_rcv_werr_addr_q_o  (werr_addr),
+      .mem_log_alloc_d_o      (alloc),
+      .mem_log_done_d_o       (done),
+      .mem_log_replay_req_d_o (replay_req),
+      .axi_awvalid_o          (awvalid),
+      .axi_awready_i          (awready),
+      .axi_awaddr_o           (awaddr),
+      .axi_awprot_o           (awprot),
+      .axi_awlen_o            (awlen),
+      .axi_awsize_o           (awsize),
+      .axi_awburst_o          (awburst),
+      .axi_wvalid_o           (wvalid),
+      .axi_wready_i           (wready),
+      .axi_wdata_o            (wdata),
+      .axi_wstrb_o            (wstrb),
+      .axi_wlast_o            (wlast),
+      .axi_bvalid_i           (bvalid),
+      .axi_bready_o           (bready),
+      .axi_bresp_i            (bresp),
+      .axi_arvalid_o          (arvalid),
+      .axi_arready_i          (arready),
+      .axi_araddr_o           (araddr),
+      .axi_arprot_o           (arprot),
+      .axi_arlen_o            (arlen),
+      .axi_arsize_o           (arsize),
+      .axi_arburst_o          (arburst),
+      .axi_rvalid_i           (rvalid),
+      .axi_rready_o           (rready),
+      .axi_rdata_i            (rdata),
+      .axi_rresp_i            (rresp),
+      .axi_rlast_i            (rlast)
   );
 
   bya_store_fifo_tb_axi u_axi (
@@ -266,6 +270,9 @@ module bya_store_fifo_tb
   bit                        saw_high_water;
   bit                        saw_wait_unconf;
   bit                        saw_wait_log;
+  bit                        saw_wait_confirm;
+  bit                        saw_device_busy;
+  bit                        ref_device_busy;
   longint                    last_store_commit;
   longint                    min_store_to_load;
   longint                    last_accept_cycle;
@@ -309,6 +316,7 @@ module bya_store_fifo_tb
     if (!rst_n) begin
       pri_idx <= '0;
       commit  <= '0;
+      ref_device_busy = 0;
     end else begin
       cycle++;
       if (cycle > WATCHDOG_CYCLES) begin
@@ -326,6 +334,16 @@ module bya_store_fifo_tb
       saw_high_water |= status.high_water;
       saw_wait_unconf |= status.devload_wait_unconf;
       saw_wait_log |= status.devload_wait_log;
+      saw_wait_confirm |= status.devload_wait_confirm;
+      saw_device_busy |= status.device_busy;
+
+      // Device busy from issue or log answer until the load's last beat
+      if (status.device_busy != ref_device_busy) begin
+        fail($sformatf("device_busy %0d, expected %0d", status.device_busy, ref_device_busy));
+      end
+      if (ctl_flush) ref_device_busy = 0;
+      else if (alloc.valid || (log_rsp.valid && !log_rsp.miss)) ref_device_busy = 1;
+      else if (commit.valid && commit.last) ref_device_busy = 0;
       if (status.high_water != (status.count >= ($bits(status.count))'(HIGH_WATER))) begin
         fail("high_water does not follow count");
       end
@@ -499,13 +517,16 @@ module bya_store_fifo_tb
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      confirm   = '0;
-      ctl_flush = 1'b0;
-      preload   = 1'b0;
+      confirm        = '0;
+      ctl_flush      = 1'b0;
+      preload        = 1'b0;
+      sync_confirmed = 1'b0;
     end else begin
-      confirm   = '0;
-      ctl_flush = 1'b0;
-      preload   = 1'b0;
+      // Confirmed as the state stood before this cycle's events
+      sync_confirmed = closed.size() == 0 && open_epoch.instructions == 0;
+      confirm        = '0;
+      ctl_flush      = 1'b0;
+      preload        = 1'b0;
 
       if (flush_request) begin
         flush_request = 0;
@@ -518,6 +539,7 @@ module bya_store_fifo_tb
         if (close_requests > 0) begin
           if (close_epoch()) close_requests--;
         end else if (status.store_wait || status.devload_wait_unconf ||
+                     status.devload_wait_confirm ||
                      (auto_epochs && (($urandom_range(
                 99
             ) < close_percent) || status.high_water))) begin
@@ -545,6 +567,8 @@ module bya_store_fifo_tb
   logic   [31:0] replay_data;
   longint        replay_due;
   bit            replay_busy;
+  bit            replay_miss;
+  bit            replay_ended;
 
   always @(posedge clk) begin
     if (rst_n && replay_req.valid) begin
@@ -556,7 +580,13 @@ module bya_store_fifo_tb
   always @(negedge clk) begin
     log_rsp = '0;
     if (rst_n && replay_busy && cycle >= replay_due) begin
-      log_rsp     = '{valid: 1'b1, err: 1'b0, data: replay_data};
+      log_rsp = '{
+          valid: 1'b1,
+          miss: replay_miss,
+          err: 1'b0,
+          data: replay_miss ? '0 : replay_data
+      };
+      replay_ended = replay_miss;
       replay_busy = 0;
     end
   end
@@ -660,14 +690,14 @@ module bya_store_fifo_tb
     device      = addr[31:30] == 2'b01;
     core_request(1'b0, size, addr, ok, rsp);
     if (!ok) return;
-    expected = log_replay && device ? replay_data : expected_load(addr);
+    expected = log_replay && !replay_ended && device ? replay_data : expected_load(addr);
     if (rsp.data_rsp_err != is_err(addr)) begin
       fail($sformatf("load %h err flag %0d", addr, rsp.data_rsp_err));
     end else if (!is_err(addr) && rsp.data_rsp_data != expected) begin
       fail($sformatf("load %h returned %h, expected %h", addr, rsp.data_rsp_data, expected));
     end
     loads_checked++;
-    if (device && !log_replay) begin
+    if (device && !(log_replay && !replay_ended)) begin
       if (done_count == done_before) fail($sformatf("device load %h answered before done", addr));
       else if (last_done_data != rsp.data_rsp_data) fail("device load data differs from done");
     end
@@ -921,11 +951,13 @@ module bya_store_fifo_tb
     if (held_cycles != held_before)
       fail("request_held set for a store and a load that never waited");
 
-    // Device-class loads at several checker delays
+    // Checked reads at several checker delays, each with its older
+    // instructions already confirmed
     foreach (delays[i]) begin
       ticks(STAGGER_DEPTH + 2);
       cfg.delay = DELAY_W'(delays[i]);
       ticks(STAGGER_DEPTH + 2);
+      confirm_all();
       held_before = held_cycles;
       core_load(DEV_SCRATCH, 2'd2);
       check_latency($sformatf("device AR after checker request, D=%0d", delays[i]),
@@ -935,6 +967,7 @@ module bya_store_fifo_tb
       ticks(3);
       check_latency($sformatf("device load held, D=%0d", delays[i]), held_cycles - held_before,
                     longint'(delays[i]));
+      confirm_all();
       core_load(ACT_STATE, 2'd2);
       check_latency($sformatf("actuator AR after checker request, D=%0d", delays[i]),
                     ar_after_checker, 1);
@@ -1175,6 +1208,205 @@ module bya_store_fifo_tb
     drain_and_check();
   endtask
 
+
+  // --------------------------------------------------------------------------
+  // Speculative and checked reads, apply hold, replay miss
+  // --------------------------------------------------------------------------
+  task automatic set_window(logic [31:0] addr);
+    cfg.spec_en   = 1'b1;
+    cfg.spec_base = addr & 32'hFFFF_FF00;
+    cfg.spec_mask = 32'hFFFF_FF00;
+  endtask
+
+  // A read in the window leaves one cycle after its request, with older
+  // instructions unconfirmed and no checker request at all
+  task automatic test_spec_read();
+    int unsigned held_before;
+    set_window(DEV_SCRATCH);
+    suppress_checker = 1;
+    core_alu();
+    core_store(DATA_BASE, 32'h0A0B_0C0D, 4'hF);
+    core_alu();
+    held_before = held_cycles;
+    core_load(DEV_SCRATCH, 2'd2);
+    check_latency("speculative read AR after primary request", ar_latency, 2);
+    ticks(cfg.delay + DEVREQ_MARGIN + 8);
+    check_latency("speculative read held", held_cycles - held_before, 0);
+    if (done_count != 1) fail("speculative read not completed toward the log");
+    if (fault_count != 0) fail("fault for a speculative read without a checker request");
+    if (saw_wait_confirm) fail("speculative read waited for confirmation");
+    if (!saw_device_busy) fail("device_busy never asserted for the speculative read");
+    if (closed.size() != 0) fail("speculative read closed the open epoch");
+    if (status.device_busy) fail("device_busy still set after the load committed");
+
+    // Outside the window the next read of the same device is checked again
+    suppress_checker = 0;
+    fork
+      core_load(DEV_STATUS, 2'd2);
+      begin
+        for (int i = 0; i < 200 && !saw_wait_confirm; i++) tick();
+        if (!saw_wait_confirm) fail("read outside the window did not wait for confirmation");
+        confirm_all();
+      end
+    join
+    drain_and_check();
+  endtask
+
+  // A checked read waits for its older instructions to be confirmed even
+  // after the checker's matching request, and leaves right after the confirm
+  task automatic test_checked_confirm();
+    longint confirm_at;
+    longint ar_at;
+    int unsigned held_before;
+    core_alu();
+    core_store(DATA_BASE + 8, 32'h1357_9BDF, 4'hF);
+    held_before = held_cycles;
+    fork
+      core_load(DEV_STATUS, 2'd2);
+      begin
+        for (int i = 0; i < 200 && !saw_wait_confirm; i++) tick();
+        if (!saw_wait_confirm) fail("devload_wait_confirm never asserted");
+        ticks(cfg.delay + 10);
+        if (checker_open) fail("checker never presented its request");
+        if (allocs.size() != 0 || device_read_seen(DEV_STATUS)) begin
+          fail("checked read issued before its older instructions were confirmed");
+        end
+        if (closed.size() != 1) fail("open epoch not closed ahead of the checked read");
+        if (!status.request_held) fail("checked read not counted as held while it waits");
+        if (!status.devload_wait_confirm) fail("devload_wait_confirm dropped while waiting");
+        if (fault_count != 0) fail("fault while the checked read waits");
+        confirm_requests++;
+        while (confirm_requests > 0) tick();
+        confirm_at = monitor_cycle;
+      end
+    join
+    ar_at = accept_cycle + ar_latency;
+    $display("LATENCY checked read AR after confirm: %0d cycles", ar_at - confirm_at);
+    if (ar_latency < 0 || ar_at <= confirm_at || ar_at > confirm_at + 3) begin
+      fail($sformatf("checked read AR %0d cycles after the confirm", ar_at - confirm_at));
+    end
+    ticks(3);
+    check_latency("checked read held", held_cycles - held_before, ar_latency - 1);
+    drain_and_check();
+  endtask
+
+  // Apply hold: a read already issued is answered and commits, a new one is
+  // held before AR without being owed, and is classified again at the end
+  task automatic test_apply_hold();
+    longint       release_at;
+    bit           ok;
+    bya_core_in_t rsp;
+    int unsigned  done_before;
+    int unsigned  generation;
+
+    // Read in flight when the hold rises
+    latency_max = 30;
+    fork
+      core_load(DEV_SCRATCH, 2'd2);
+      begin
+        for (int i = 0; i < 300 && allocs.size() == 0; i++) tick();
+        if (allocs.size() == 0) fail("device read never issued");
+        apply_hold = 1'b1;
+      end
+    join
+    ticks(3);
+    if (done_count != 1) fail("device read in flight not answered under the hold");
+    if (status.device_busy) fail("device_busy still set after the load committed");
+    latency_max = 0;
+
+    // New request under the hold; the checker's request comes meanwhile
+    fork
+      core_load(DEV_STATUS, 2'd2);
+      begin
+        ticks(cfg.delay + DEVREQ_MARGIN + 10);
+        if (allocs.size() != 0 || device_read_seen(DEV_STATUS)) fail("held request reached AR");
+        if (status.owed) fail("request held for the apply counted as owed");
+        if (!status.request_held) fail("request held for the apply not counted as held");
+        if (status.device_busy) fail("held request counted as device busy");
+        if (status.devload_wait_confirm) fail("held request raised devload_wait_confirm");
+        if (fault_count != 0) fail("fault while the request is held");
+        confirm_all();
+        apply_hold = 1'b0;
+        release_at = monitor_cycle;
+      end
+    join
+    if (fault_count != 0) fail("held checked read faulted after the release");
+    if (accept_cycle + ar_latency > release_at + 3) begin
+      fail($sformatf(
+           "held read issued %0d cycles after the release", accept_cycle + ar_latency - release_at
+           ));
+    end
+
+    // Held with the checker silent, then put in the window by the apply
+    suppress_checker = 1;
+    confirm_all();
+    apply_hold = 1'b1;
+    fork
+      core_load(DEV_SCRATCH, 2'd2);
+      begin
+        ticks(cfg.delay + DEVREQ_MARGIN + 10);
+        if (fault_count != 0) fail("DEVREQ fault for a request held for an apply");
+        set_window(DEV_SCRATCH);
+        apply_hold = 1'b0;
+      end
+    join
+    if (fault_count != 0) fail("held request not classified again under the new window");
+    if (done_count != 3) fail($sformatf("%0d device reads completed, expected 3", done_count));
+    suppress_checker = 0;
+
+    // Held, then moved out of the device region: a normal word read
+    done_before = done_count;
+    apply_hold = 1'b1;
+    generation = flush_count;
+    fork
+      core_request(1'b0, 2'd2, DEV_SCRATCH + 4, ok, rsp);
+      begin
+        ticks(cfg.delay + 6);
+        if (allocs.size() != 0) fail("held request reached AR");
+        cfg.dev_base = 32'h6000_0000;
+        cfg.act_base = 32'h6100_0000;
+        apply_hold   = 1'b0;
+      end
+    join
+    if (!ok) fail("held request never answered");
+    else if (rsp.data_rsp_data != expected_load(DEV_SCRATCH + 4)) fail("reclassified load data");
+    core_commit(beat_of(1'b1, 1'b0, 2'd2, DEV_SCRATCH + 4, rsp.data_rsp_data, 4'b0), generation,
+                ok);
+    if (done_count != done_before) fail("load moved out of the device region was logged");
+    if (fault_count != 0) fail("fault after the region change");
+    cfg.dev_base = CFG_RESET.dev_base;
+    cfg.act_base = CFG_RESET.act_base;
+    drain_and_check();
+  endtask
+
+  // A miss from the log ends replay: the load is issued as a checked read,
+  // and a later device read does not ask the log again
+  task automatic test_replay_miss();
+    log_replay  = 1'b1;
+    replay_miss = 1;
+    core_alu();
+    fork
+      core_load(DEV_SCRATCH, 2'd2);
+      begin
+        for (int i = 0; i < 100 && replay_requests == 0; i++) tick();
+        if (replay_requests != 1) fail($sformatf("%0d replay requests", replay_requests));
+        for (int i = 0; i < 200 && !saw_wait_confirm; i++) tick();
+        if (!saw_wait_confirm) fail("read after a replay miss did not wait for confirmation");
+        if (device_read_seen(DEV_SCRATCH)) fail("read after a miss issued unconfirmed");
+        confirm_all();
+      end
+    join
+    if (done_count != 1 || !device_read_seen(DEV_SCRATCH)) fail("load not issued after the miss");
+    confirm_all();
+    core_load(DEV_STATUS, 2'd2);
+    if (replay_requests != 1) fail("a device read after the miss asked the log again");
+    if (done_count != 2) fail("device read after the miss not issued");
+    if (fault_count != 0) fail("fault around the replay miss");
+    log_replay  = 1'b0;
+    replay_miss = 0;
+    drain_and_check();
+  endtask
+
   // Safe state: started transfers complete, no new one starts
   task automatic test_safe_state();
     int unsigned applied;
@@ -1202,6 +1434,7 @@ module bya_store_fifo_tb
     close_percent   = 1 + $urandom_range(5);
     confirm_percent = 10 + $urandom_range(40);
     confirm_age     = cfg.delay + 4;
+    if ($urandom_range(1) == 1) set_window(DEV_SCRATCH);
   endtask
 
   task automatic test_random_traffic();
@@ -1295,6 +1528,10 @@ module bya_store_fifo_tb
       "replay_load":        test_replay_load();
       "orphan_devload":     test_orphan_devload();
       "safe_state":         test_safe_state();
+      "spec_read":          test_spec_read();
+      "checked_confirm":    test_checked_confirm();
+      "apply_hold":         test_apply_hold();
+      "replay_miss":        test_replay_miss();
       "random_traffic":     test_random_traffic();
       "random_rollback":    test_random_rollback();
       "reset_traffic":      test_reset_traffic();
@@ -1315,6 +1552,9 @@ module bya_store_fifo_tb
     ctl_safe_state    = 1'b0;
     log_full          = 1'b0;
     log_replay        = 1'b0;
+    apply_hold        = 1'b0;
+    replay_miss       = 0;
+    replay_ended      = 0;
     sync_halt         = 1'b0;
     corrupt_checker   = 0;
     suppress_checker  = 0;

@@ -277,6 +277,7 @@ module bya_store_fifo_tb
   longint                    min_store_to_load;
   longint                    last_accept_cycle;
   bya_devread_alloc_t        allocs             [$];
+  int unsigned               alloc_count;
   int unsigned               replay_requests;
   int unsigned               loads_checked;
   bya_devread_alloc_t        last_alloc;
@@ -417,6 +418,7 @@ module bya_store_fifo_tb
       // Replay log side
       if (alloc.valid) begin
         allocs.push_back(alloc);
+        alloc_count++;
         last_alloc = alloc;
       end
       if (arvalid && arready && araddr[31:30] == 2'b01) last_device_arsize = arsize;
@@ -524,9 +526,13 @@ module bya_store_fifo_tb
     end else begin
       // Confirmed as the state stood before this cycle's events
       sync_confirmed = closed.size() == 0 && open_epoch.instructions == 0;
-      confirm        = '0;
-      ctl_flush      = 1'b0;
-      preload        = 1'b0;
+      if (hold_with_confirm && sync_confirmed) begin
+        apply_hold        = 1'b1;
+        hold_with_confirm = 0;
+      end
+      confirm   = '0;
+      ctl_flush = 1'b0;
+      preload   = 1'b0;
 
       if (flush_request) begin
         flush_request = 0;
@@ -569,6 +575,7 @@ module bya_store_fifo_tb
   bit            replay_busy;
   bit            replay_miss;
   bit            replay_ended;
+  bit            hold_with_confirm;
 
   always @(posedge clk) begin
     if (rst_n && replay_req.valid) begin
@@ -1268,9 +1275,8 @@ module bya_store_fifo_tb
         if (!saw_wait_confirm) fail("devload_wait_confirm never asserted");
         ticks(cfg.delay + 10);
         if (checker_open) fail("checker never presented its request");
-        if (allocs.size() != 0 || device_read_seen(DEV_STATUS)) begin
+        if (alloc_count != 0)
           fail("checked read issued before its older instructions were confirmed");
-        end
         if (closed.size() != 1) fail("open epoch not closed ahead of the checked read");
         if (!status.request_held) fail("checked read not counted as held while it waits");
         if (!status.devload_wait_confirm) fail("devload_wait_confirm dropped while waiting");
@@ -1298,6 +1304,28 @@ module bya_store_fifo_tb
     bya_core_in_t rsp;
     int unsigned  done_before;
     int unsigned  generation;
+    int unsigned  alloc_before;
+
+    // Hold rising in the very cycle the waiting checked read becomes ready
+    core_alu();
+    alloc_before = alloc_count;
+    fork
+      core_load(DEV_STATUS, 2'd2);
+      begin
+        for (int i = 0; i < 200 && !saw_wait_confirm; i++) tick();
+        ticks(cfg.delay + 4);
+        if (checker_open) fail("checker never presented its request");
+        hold_with_confirm = 1;
+        confirm_requests++;
+        ticks(cfg.delay + 10);
+        if (!apply_hold) fail("hold never raised");
+        if (alloc_count != alloc_before) fail("read issued in the cycle the hold rose");
+        if (status.owed) fail("request held for the apply counted as owed");
+        apply_hold = 1'b0;
+      end
+    join
+    if (done_count != 1) fail("read held at its ready cycle not issued after the release");
+    confirm_all();
 
     // Read in flight when the hold rises
     latency_max = 30;
@@ -1310,16 +1338,17 @@ module bya_store_fifo_tb
       end
     join
     ticks(3);
-    if (done_count != 1) fail("device read in flight not answered under the hold");
+    if (done_count != 2) fail("device read in flight not answered under the hold");
     if (status.device_busy) fail("device_busy still set after the load committed");
-    latency_max = 0;
+    latency_max  = 0;
 
     // New request under the hold; the checker's request comes meanwhile
+    alloc_before = alloc_count;
     fork
       core_load(DEV_STATUS, 2'd2);
       begin
         ticks(cfg.delay + DEVREQ_MARGIN + 10);
-        if (allocs.size() != 0 || device_read_seen(DEV_STATUS)) fail("held request reached AR");
+        if (alloc_count != alloc_before) fail("held request reached AR");
         if (status.owed) fail("request held for the apply counted as owed");
         if (!status.request_held) fail("request held for the apply not counted as held");
         if (status.device_busy) fail("held request counted as device busy");
@@ -1340,29 +1369,32 @@ module bya_store_fifo_tb
     // Held with the checker silent, then put in the window by the apply
     suppress_checker = 1;
     confirm_all();
-    apply_hold = 1'b1;
+    apply_hold   = 1'b1;
+    alloc_before = alloc_count;
     fork
       core_load(DEV_SCRATCH, 2'd2);
       begin
         ticks(cfg.delay + DEVREQ_MARGIN + 10);
+        if (alloc_count != alloc_before) fail("held request reached AR");
         if (fault_count != 0) fail("DEVREQ fault for a request held for an apply");
         set_window(DEV_SCRATCH);
         apply_hold = 1'b0;
       end
     join
     if (fault_count != 0) fail("held request not classified again under the new window");
-    if (done_count != 3) fail($sformatf("%0d device reads completed, expected 3", done_count));
+    if (done_count != 4) fail($sformatf("%0d device reads completed, expected 4", done_count));
     suppress_checker = 0;
 
     // Held, then moved out of the device region: a normal word read
     done_before = done_count;
+    alloc_before = alloc_count;
     apply_hold = 1'b1;
     generation = flush_count;
     fork
       core_request(1'b0, 2'd2, DEV_SCRATCH + 4, ok, rsp);
       begin
         ticks(cfg.delay + 6);
-        if (allocs.size() != 0) fail("held request reached AR");
+        if (alloc_count != alloc_before) fail("held request reached AR");
         cfg.dev_base = 32'h6000_0000;
         cfg.act_base = 32'h6100_0000;
         apply_hold   = 1'b0;
@@ -1555,6 +1587,7 @@ module bya_store_fifo_tb
     apply_hold        = 1'b0;
     replay_miss       = 0;
     replay_ended      = 0;
+    hold_with_confirm = 0;
     sync_halt         = 1'b0;
     corrupt_checker   = 0;
     suppress_checker  = 0;

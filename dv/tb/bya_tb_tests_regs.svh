@@ -409,11 +409,11 @@
     if (value == 0) tb_error("STALL_CYCLES zero after a rollback");
 
     apb_write(REG_CTRL, CTRL_CLR_COUNTERS);
+    apb_read(REG_CYCLES_LO, value);
+    if (value > 4) tb_error($sformatf("CYCLES_LO %0d just after CLR_COUNTERS", value));
     for (int unsigned offset = REG_STALL_CYCLES; offset <= REG_REPLAY_DIFFS; offset += 4) begin
       apb_expect(12'(offset), 32'h0, {reg_name(12'(offset)), " after CLR_COUNTERS"});
     end
-    apb_read(REG_CYCLES_LO, value);
-    if (value > 8) tb_error($sformatf("CYCLES_LO %0d just after CLR_COUNTERS", value));
     apb_expect(REG_CYCLES_HI, 32'h0, "CYCLES_HI after CLR_COUNTERS");
     apb_read(REG_STATUS, status);
     if (status[STATUS_REPLAY_DIFF]) tb_error("STATUS[7] high after CLR_COUNTERS");
@@ -433,10 +433,13 @@
     for (int i = 0; i < 10; i++) ops.push_back(op_alu(1, 32'(i)));
     ops.push_back(op_store(DATA_BASE + 32'h4C, 32'h4C4C, 4'hF));
     alu_program(ops, 20);
-    wfi_wake_delay = 400;
+    wfi_wake_delay = 1500;
     start_program(ops, 1'b0);
-    while (!u_seq_pri.idle_after_wfi() || pri_retired() < 20) @(posedge clk);
-    wait_cycles(100);
+
+    // Every store of the first group on AXI and answered before the clear
+    while (!u_seq_pri.idle_after_wfi() || pri_retired() < 20 || !u_ref.drained()) @(posedge clk);
+    wait_cycles(50);
+    if (!u_seq_pri.idle_after_wfi()) tb_error("the WFI woke before the clear");
     apb_read(REG_STATUS, status);
     if (!status[STATUS_WRITE_ERROR]) tb_error("STATUS.write_error low after failed writes");
     apb_expect(REG_WERR_ADDR, DATA_BASE + 32'h44, "WERR_ADDR holds the first failed write");
@@ -563,7 +566,8 @@
 
   // Record fields against the restart seen at the cores and the testbench's
   // own signatures of the failed epoch
-  task check_record(fault_record_t record, int unsigned cause, bit restarted, bit mismatch);
+  task check_record(fault_record_t record, int unsigned cause, bit restarted, bit mismatch, bit escalated,
+                    bit first_fault);
     longint offset;
     longint fault_cycle;
     logic [63:0] pri_prefix[$];
@@ -589,10 +593,15 @@
       end
     end
 
-    // Cycle stamp on the testbench's time line, before the restore
+    // Cycle stamp on the testbench's time line, before the restore or within
+    // the safe-state bound before the request
     cycles_offset(offset);
     fault_cycle = longint'(record.cycle) + offset;
-    if (restore_start_cycle >= 0) begin
+    if (escalated && (!first_fault || restore_start_cycle < 0)) begin
+      if (safe_state_cycle < fault_cycle || safe_state_cycle - fault_cycle > SAFE_STATE_BOUND) begin
+        tb_error($sformatf("fault stamped at cycle %0d, safe state raised at %0d", fault_cycle, safe_state_cycle));
+      end
+    end else if (restore_start_cycle >= 0) begin
       if (fault_cycle > restore_start_cycle) begin
         tb_error($sformatf("fault stamped at cycle %0d, after the restore started at %0d", fault_cycle,
                            restore_start_cycle));
@@ -738,7 +747,7 @@
     if (!status[STATUS_FAULT_VALID]) tb_error("STATUS.fault_valid low with a recorded fault");
     apb_expect(REG_ROLLBACKS, 32'(rollbacks), "ROLLBACKS");
     read_record(first);
-    check_record(first, cause, restarted, mismatch);
+    check_record(first, cause, restarted, mismatch, escalates, !clear_early);
     if (corrupt_at >= 0 && (int'(first.instr_idx) > corrupt_at || int'(first.instr_idx) + int'(cfg_interval) <= corrupt_at)) begin
       tb_error($sformatf("failed epoch from instruction %0d cannot hold the corrupted instruction %0d",
                          first.instr_idx, corrupt_at));
@@ -828,7 +837,7 @@
     apb_write(REG_ACT_MASK, 32'hFFFF_FFFF);
     apb_write(REG_ACT_BASE, cfg.act_base);
     apb_write(REG_ACT_MASK, cfg.act_mask);
-    write_spec_shadows(cfg);
+    if (cfg.spec_base != model_cfg.spec_base || cfg.spec_mask != model_cfg.spec_mask) write_spec_shadows(cfg);
   endtask
 
   task write_spec_shadows(apply_cfg_t cfg);
@@ -1248,6 +1257,7 @@
   // Reset
   // ==========================================================================
   int unsigned reset_quiet_errors;
+  longint      reset_release_cycle;
 
   // Every ready and valid output of the block, in the cycle it is sampled
   function automatic void check_outputs_quiet(string when);
@@ -1355,13 +1365,13 @@
       tb_error($sformatf("STATUS 0x%08x after reset", data));
     end
     if (safe_state) tb_error("safe state held across reset");
-    $display("tb: first primary commit %0d cycles after reset", first_commit_cycle - release_cycle);
+    reset_release_cycle = release_cycle;
   endtask
 
   task test_reset_mid_traffic(string when);
     seq_op_t ops[$];
-    int unsigned reads_open;
-    int unsigned writes_open;
+    int reads_open;
+    int writes_open;
     int unsigned tries;
     bit ready;
     configure(5, 32);
@@ -1376,7 +1386,6 @@
       u_seq_chk.corrupt_commit(150, 32'h0000_0004);
       u_seq_chk.corrupt_commit(150, 32'h0000_0004);
     end
-    start_program(ops, 1'b1);
     watch_stop  = 1'b0;
     reads_open  = 0;
     writes_open = 0;
@@ -1390,6 +1399,7 @@
         if (axi_bvalid && axi_bready) writes_open--;
       end
       begin
+        start_program(ops, 1'b1);
         case (when)
           "traffic": begin
             tries = 0;
@@ -1420,6 +1430,7 @@
     restart_after_reset(ops);
     wait_quiet(60_000);
     check_end();
+    $display("tb: first primary commit %0d cycles after reset", first_commit_cycle - reset_release_cycle);
   endtask
 
   // ==========================================================================

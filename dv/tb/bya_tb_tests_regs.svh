@@ -1194,6 +1194,13 @@
     logic [31:0] sensor[$];
     int unsigned load_at[$];
     int unsigned reads[logic [31:0]];
+    longint request_at[logic [31:0]];
+    longint issue_at[logic [31:0]];
+    longint return_at[logic [31:0]];
+    longint commit_at[logic [31:0]];
+    logic [31:0] open_reads[$];
+    int unsigned phases[5];
+    string phase_names[5];
     int unsigned count;
     apply_start(8, 64);
     u_mem.device_latency = 12;
@@ -1212,20 +1219,36 @@
     watch_stop = 1'b0;
     fork
       watch_device_loads();
+
+      // Life of each read: request accepted, AR, R and commit
       while (!watch_stop) begin
         @(negedge clk);
-        if (axi_arvalid && axi_arready && !axi_arprot[2]) reads[axi_araddr] = reads.exists(axi_araddr) ?
-            reads[axi_araddr] + 1 : 1;
+        if (pri_data_req.valid && pri_core_in.data_ready && !pri_core_in.halt && !pri_data_req.write &&
+            !request_at.exists(pri_data_req.addr)) request_at[pri_data_req.addr] = longint'(cycle);
+        if (axi_rvalid && axi_rready && open_reads.size() != 0) begin
+          logic [31:0] done_addr;
+          done_addr = open_reads.pop_front();
+          if (!return_at.exists(done_addr)) return_at[done_addr] = longint'(cycle);
+        end
+        if (axi_arvalid && axi_arready) begin
+          open_reads.push_back(axi_araddr);
+          if (!axi_arprot[2]) begin
+            reads[axi_araddr] = reads.exists(axi_araddr) ? reads[axi_araddr] + 1 : 1;
+            if (!issue_at.exists(axi_araddr)) issue_at[axi_araddr] = longint'(cycle);
+          end
+        end
+        if (pri_commit.valid && pri_commit.last && pri_commit.mem_valid && !pri_commit.mem_write &&
+            !commit_at.exists(pri_commit.mem_addr)) commit_at[pri_commit.mem_addr] = longint'(cycle);
       end
       begin
         cfg = model_cfg;
         for (int i = 0; i < count; i++) begin
-          // Land the write i cycles after the commit just before the load
+          // Land the write i cycles after the commit four instructions ahead of the load
           cfg.spec_mask = 32'hFFFF_FF00;
           cfg.spec_base = (i % 2 == 0) ? (SENSOR_BASE + 32'h1000 + 32'h1) : 32'h0;
           write_spec_shadows(cfg);
-          if (pri_retired() >= load_at[i]) tb_error($sformatf("shadows of apply %0d written too late", i));
-          while (pri_retired() < load_at[i]) @(posedge clk);
+          if (pri_retired() >= load_at[i] - 4) tb_error($sformatf("shadows of apply %0d written too late", i));
+          while (pri_retired() < load_at[i] - 4) @(posedge clk);
           wait_cycles(i);
           apply_ctrl(cfg, 1'b0);
         end
@@ -1241,14 +1264,32 @@
                            reads.exists(sensor[i]) ? reads[sensor[i]] : 0));
       end
     end
-    foreach (devloads[i]) begin
-      foreach (apply_written[j]) begin
-        if (devloads[i].request <= apply_written[j] && devloads[i].issue > apply_written[j] &&
-            devloads[i].issue <= apply_pending_seen[j]) begin
-          $display("tb: read of 0x%08x requested at %0d issued at %0d while apply %0d pending", devloads[i].addr,
-                   devloads[i].request, devloads[i].issue, j);
-        end
+
+    // Where in the read's life each apply landed; every stage must be hit
+    phase_names = '{"before the request", "request to AR", "AR to R", "R to commit", "after the commit"};
+    phases      = '{0, 0, 0, 0, 0};
+    foreach (sensor[i]) begin
+      longint written;
+      int phase;
+      if (i >= apply_written.size() || !request_at.exists(sensor[i]) || !issue_at.exists(sensor[i]) ||
+          !return_at.exists(sensor[i]) || !commit_at.exists(sensor[i])) begin
+        tb_error($sformatf("life of device read %0d incomplete", i));
+        continue;
       end
+      written = apply_written[i];
+      if (written < request_at[sensor[i]]) phase = 0;
+      else if (written < issue_at[sensor[i]]) phase = 1;
+      else if (written < return_at[sensor[i]]) phase = 2;
+      else if (written < commit_at[sensor[i]]) phase = 3;
+      else phase = 4;
+      phases[phase]++;
+      $display("tb: apply %0d written at %0d: read requested %0d, AR %0d, R %0d, commit %0d (%s)", i, written,
+               request_at[sensor[i]], issue_at[sensor[i]], return_at[sensor[i]], commit_at[sensor[i]],
+               phase_names[phase]);
+    end
+    foreach (phases[i]) begin
+      $display("tb: %0d applies written %s", phases[i], phase_names[i]);
+      if (phases[i] == 0) tb_error($sformatf("no apply written %s", phase_names[i]));
     end
     check_load_classes(10);
   endtask

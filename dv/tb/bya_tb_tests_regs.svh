@@ -1384,6 +1384,24 @@
     apb_driver.bus.pwrite  = 1'b0;
     apb_driver.bus.paddr   = REG_ID;
     apb_driver.bus.pstrb   = 4'h0;
+    fork
+      begin
+        // The checker's bundle holds halt for D cycles, the primary's does not
+        string pattern;
+        int unsigned held;
+        pattern = "";
+        held    = 0;
+        for (int i = 0; i < DELAY_RESET + 4; i++) begin
+          pattern = {pattern, chk_core_in.halt ? "1" : "0"};
+          if (chk_core_in.halt && held == i) held++;
+          if (i == 0 && pri_core_in.halt) tb_error("primary halted in the first cycle after reset");
+          @(negedge clk);
+        end
+        $display("tb: checker halt after reset, cycle by cycle: %s", pattern);
+        if (held != DELAY_RESET) tb_error($sformatf("checker halt held %0d cycles after reset, D is %0d", held,
+                                                    DELAY_RESET));
+      end
+    join_none
     @(posedge clk);
     apb_driver.bus.penable <= 1'b1;
     @(negedge clk);

@@ -395,7 +395,13 @@ value.
 A region mask must be a contiguous run of ones from bit 31 and the base must
 have no bit set outside the mask. SPEC_MASK must in addition have bits [1:0]
 clear, and SPEC_BASE bits [31:2] must have no bit set outside SPEC_MASK, with
-bit 1 clear. Other values are refused.
+bit 1 clear. Other values are refused. Every value is checked as the whole
+32-bit word, so a value with a bit set above its field is out of range. A
+mask of zero is legal and places every address in its region. ECC_INJECT is
+refused when its word exceeds 83 or a bit number exceeds 38, and its other
+bits are ignored. CTRL reads as 0 and STATUS reads 0x0000_0040 (idle) after
+reset. Only the word addresses of the map are decoded, and any other address
+answers PSLVERR. Epoch identifiers start at 0 after reset.
 
 7.2 Fault causes
 ----------------
@@ -425,12 +431,13 @@ controller and memory path, in that order.
 -------------------
 
 Parameter writes go to shadow registers. Writing CTRL.APPLY sets STATUS.apply
-pending. From then on a new device-class request is accepted but held before
-AR, while a device-class read already issued is answered and its load
-commits. The block then closes the open epoch, halts the primary and waits
-until recovery has ended, replay has ended, every epoch is confirmed,
-nothing but the held request is owed to the primary and the checker has seen
-every input the primary saw. It then loads the shadows into the active
+pending. From then on every device-class request that has not yet been
+issued on AR, including one already waiting, is held before AR, while a
+device-class read already issued is answered and its load commits. The block
+then closes the open epoch, halts the primary and waits until recovery has
+ended, replay has ended, every epoch is confirmed, nothing but the held
+request is owed to the primary and the checker has seen every input the
+primary saw. A primary that is idle after WFI does not delay the apply. It then loads the shadows into the active
 copies, refills the stagger line for the new D and releases the primary. A
 held request is classified again under the new regions and window, and goes
 on as any new request. An apply written during recovery or replay waits for

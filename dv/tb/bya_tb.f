@@ -8,4 +8,5 @@ dv/tb/bya_seq_core.sv
 dv/tb/bya_axi_mem_model.sv
 dv/tb/bya_ref_model.sv
 dv/tb/bya_tb_assert.sv
+dv/tb/bya_close_checker.sv
 dv/tb/bya_tb.sv

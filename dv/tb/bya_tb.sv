@@ -339,6 +339,39 @@ module bya_tb;
   );
 
   // ==========================================================================
+  // Epoch close rules
+  // ==========================================================================
+  bya_close_checker u_close (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cycle_i       (cycle),
+      .pri_commit_i  (pri_commit),
+      .pri_data_req_i(pri_data_req),
+      .pri_core_in_i (pri_core_in),
+      .pri_restore_i (pri_restore),
+      .chk_commit_i  (chk_commit),
+      .awvalid_i     (axi_awvalid),
+      .awready_i     (axi_awready),
+      .bvalid_i      (axi_bvalid),
+      .bready_i      (axi_bready),
+      .arvalid_i     (axi_arvalid),
+      .arready_i     (axi_arready),
+      .araddr_i      (axi_araddr),
+      .arprot_i      (axi_arprot),
+      .psel_i        (apb_psel),
+      .penable_i     (apb_penable),
+      .pwrite_i      (apb_pwrite),
+      .paddr_i       (apb_paddr),
+      .pwdata_i      (apb_pwdata),
+      .pstrb_i       (apb_pstrb),
+      .pready_i      (apb_pready),
+      .pslverr_i     (apb_pslverr),
+      .safe_state_i  (safe_state),
+      .close_i       (u_dut.sync_sig_close_d),
+      .cfg_i         (u_dut.rcv_all_cfg_q)
+  );
+
+  // ==========================================================================
   // Test state
   // ==========================================================================
   string         test_name;
@@ -359,13 +392,15 @@ module bya_tb;
 
   function automatic int total_errors();
     return tb_errors + apb_driver.error_count + u_assert.error_count + u_ref.error_count + u_mem.error_count +
-        core_errors();
+        u_close.error_count + core_errors();
   endfunction
 
   function automatic void finish_test();
     if (test_done) return;
     test_done = 1'b1;
     u_ref.summary();
+    u_close.final_check();
+    u_close.summary();
     if (total_errors() == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s", test_name);
     $finish;
@@ -491,6 +526,7 @@ module bya_tb;
       if (restore_fell) begin
         restore_count++;
         u_ref.rollback(pri_retired(), chk_retired());
+        u_close.rollback(pri_retired(), chk_retired());
       end
     end
   end

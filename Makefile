@@ -26,6 +26,7 @@ include tools/synth.mk
 -include dv/model/model.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
+-include dv/campaign.mk
 
 VERILATOR       ?= verilator
 SLANG           ?= slang

@@ -18,8 +18,6 @@ module bya_close_checker
     input bya_commit_beat_t      chk_commit_i,
 
     // AXI handshakes
-    input logic                  awvalid_i,
-    input logic                  awready_i,
     input logic                  bvalid_i,
     input logic                  bready_i,
     input logic                  arvalid_i,
@@ -80,7 +78,6 @@ module bya_close_checker
     TRIG_STORE_SLOT,
     TRIG_DEVICE_STORE,
     TRIG_CHECKED_READ,
-    TRIG_LOG_SPACE,
     TRIG_APPLY,
     TRIG_ROLLBACK,
     TRIG_KINDS
@@ -126,11 +123,11 @@ module bya_close_checker
   // Store FIFO slots, oldest first, and stores to device-class addresses
   slot_t           slots[$];
   longint unsigned device_store_idx[$];
-  int unsigned     aw_minus_b;
   longint unsigned store_level_cycle;
   longint unsigned store_full_cycle;
 
-  // Replay log entries by instruction index, an upper bound
+  // Replay log entries by instruction index. This is an upper bound, so it
+  // only rules the log's high water and full triggers out.
   longint unsigned log_entries[$];
 
   // Data request of the primary
@@ -176,7 +173,6 @@ module bya_close_checker
       TRIG_STORE_SLOT:   return "store waits for a slot";
       TRIG_DEVICE_STORE: return "device load waits on an unconfirmed store";
       TRIG_CHECKED_READ: return "checked read";
-      TRIG_LOG_SPACE:    return "device load waits on log space";
       TRIG_APPLY:        return "apply pending";
       TRIG_ROLLBACK:     return "rollback or escalation";
       default:           return "?";
@@ -262,7 +258,6 @@ module bya_close_checker
       due[TRIG_DEVICE_STORE] = unconfirmed_device_store();
       due[TRIG_CHECKED_READ] = !in_spec_window(request_addr, active_q.spec_en, active_q.spec_base,
                                                active_q.spec_mask);
-      due[TRIG_LOG_SPACE] = log_entries.size() >= REPLAY_DEPTH - LEVEL_SLACK;
     end
     due[TRIG_APPLY] = apply_wait;
 
@@ -354,6 +349,10 @@ module bya_close_checker
     end
     if (!any) begin
       where = with_beat ? "after a beat" : "in a cycle without a beat";
+      if (log_entries.size() >= REPLAY_HIGH_WATER) begin
+        where = {where, ", undecided because the replay log may be at its high water"};
+        undecided_count++;
+      end
       waiting.push_back('{cycle_i, cycle_i + FAULT_LOOKAHEAD, epoch_count, $sformatf(
                          "epoch of %0d instructions ending at instruction %0d closed at cycle %0d %s with no trigger due (%0d stores, age %0d of %0d, FIFO %0d slots, log at most %0d)",
                          epoch_count, pri_idx, cycle_i, where, epoch_stores,
@@ -397,7 +396,6 @@ module bya_close_checker
       slots.delete();
       device_store_idx.delete();
       log_entries.delete();
-      aw_minus_b        = 0;
       store_level_cycle = 0;
       store_full_cycle  = 0;
       request_open      = 1'b0;
@@ -562,8 +560,8 @@ module bya_close_checker
       if (closes_by[i] != 0) text = {text, $sformatf(", %s %0d", trigger_name(trigger_e'(i)),
                                                       closes_by[i])};
     end
-    $display("close: %0d closes%s; %0d mandatory closes checked, %0d age overruns; errors %0d",
-             closes, text, mandatory_checked, age_overrun, error_count);
+    $display("close: %0d closes%s; %0d mandatory closes checked, %0d age overruns, %0d undecided; errors %0d",
+             closes, text, mandatory_checked, age_overrun, undecided_count, error_count);
   endfunction
 
 endmodule

@@ -350,8 +350,6 @@ module bya_tb;
       .pri_core_in_i (pri_core_in),
       .pri_restore_i (pri_restore),
       .chk_commit_i  (chk_commit),
-      .awvalid_i     (axi_awvalid),
-      .awready_i     (axi_awready),
       .bvalid_i      (axi_bvalid),
       .bready_i      (axi_bready),
       .arvalid_i     (axi_arvalid),

@@ -48,7 +48,9 @@ while read -r test seed _; do
     result=FAIL
   fi
   is_known=0
-  if [ -f "$known" ] && grep -q -E "^$test(\s|\$)" "$known"; then
+  # A known failure names a test, and a seed too when only that seed fails
+  if [ -f "$known" ] && grep -v -E '^\s*#' "$known" |
+       grep -q -E "^$test(\s+$seed)?(\s+[^0-9]|\s*\$)"; then
     is_known=1
   fi
   grep '^MEASURE ' "$log" 2>/dev/null | sed "s/^/$label $test: /"

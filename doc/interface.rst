@@ -207,22 +207,21 @@ is closed between two beats of one instruction.
 
 .. table:: Close triggers
 
-   ================================== ===============================================================
-   Trigger                            Condition
-   ================================== ===============================================================
-   Count                              The epoch holds INTERVAL instructions
-   Age (at the last instruction)      INTERVAL cycles have passed since the epoch's first commit,
-                                      counting the cycle of that commit as the first
-   Store count                        The epoch holds 8 stores
-   Actuator write                     The instruction is a store to the actuator region
-   Interrupt entry                    The instruction is a trap entry taken for an interrupt
-   High water (at the last            The store FIFO holds 48 entries or the replay log 192
-   instruction)                      
-   Forced (at the last instruction)   A store waits for a FIFO slot, a device-class load waits on an
-                                      unconfirmed store or on log space, a checked read waits for
-                                      its older instructions to be confirmed, a parameter apply is
-                                      pending, or a rollback or escalation starts
-   ================================== ===============================================================
+   ===================================== ===============================================================
+   Trigger                               Condition
+   ===================================== ===============================================================
+   Count                                 The epoch holds INTERVAL instructions
+   Age (at the last instruction)         INTERVAL cycles have passed since the epoch's first commit,
+                                         counting the cycle of that commit as the first
+   Store count                           The epoch holds 8 stores
+   Actuator write                        The instruction is a store to the actuator region
+   Interrupt entry                       The instruction is a trap entry taken for an interrupt
+   High water (at the last instruction)  The store FIFO holds 48 entries or the replay log 192
+   Forced (at the last instruction)      A store waits for a FIFO slot, a device-class load waits on an
+                                         unconfirmed store or on log space, a checked read waits for
+                                         its older instructions to be confirmed, a parameter apply is
+                                         pending, or a rollback or escalation starts
+   ===================================== ===============================================================
 
 The checker closes its own epoch after the same instruction. At each checker
 close the two signatures are compared. Equal signatures confirm the epoch.

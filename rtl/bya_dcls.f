@@ -12,6 +12,9 @@ rtl/bya_store_fifo_drain.sv
 rtl/bya_store_fifo.sv
 rtl/bya_state_ckpt_restore.sv
 rtl/bya_state_ckpt.sv
+rtl/bya_replay_log_pkg.sv
+rtl/bya_replay_log_record.sv
+rtl/bya_replay_log_replay.sv
 rtl/bya_replay_log.sv
 rtl/bya_recovery_regs.sv
 rtl/bya_recovery_seq.sv

@@ -9,39 +9,47 @@
 module bya_replay_log_chk
   import bya_pkg::*;
 #(
-    parameter int unsigned DEPTH = REPLAY_DEPTH,
-    parameter int unsigned PTR_W = $clog2(DEPTH)
+    parameter int unsigned DEPTH    = REPLAY_DEPTH,
+    parameter int unsigned PTR_W    = $clog2(DEPTH),
+    parameter int unsigned ORPHAN_W = $clog2(READ_OUTSTANDING + 1)
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input bya_commit_beat_t             pri_log_commit_i,
-    input bya_devread_alloc_t           mem_log_alloc_d_i,
-    input bya_devread_done_t            mem_log_done_d_i,
-    input bya_devread_alloc_t           mem_log_replay_req_d_i,
-    input bya_rollback_t                rcv_log_ctl_q_i,
-    input logic                         log_sync_irq_halt_d_o,
-    input logic                         log_mem_full_q_o,
-    input bya_replay_rsp_t              log_mem_rsp_q_o,
-    input logic                         log_all_replay_active_q_o,
-    input bya_fault_t                   log_rcv_fault_q_o,
-    input logic               [PTR_W:0] tail_q,
-    input logic               [PTR_W:0] commit_q,
-    input logic               [PTR_W:0] free_q,
-    input logic               [PTR_W:0] free_d,
-    input logic               [PTR_W:0] end_q,
-    input logic                         armed_q,
-    input logic                         pend_valid_q,
-    input logic                         pend_done_q,
-    input logic                         wr_pend,
-    input logic                         irq_wr_valid_q,
-    input logic                         wr_irq,
-    input logic                         rec_irq,
-    input logic                         beat_irq_trap,
-    input logic                         req_valid_q,
-    input logic                         slot0_valid_q,
-    input logic                         slot1_valid_q,
-    input logic               [PTR_W:0] slot0_ptr_q,
-    input logic                         consume_replay
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input bya_commit_beat_t                  pri_log_commit_i,
+    input bya_devread_alloc_t                mem_log_alloc_d_i,
+    input bya_devread_done_t                 mem_log_done_d_i,
+    input bya_devread_alloc_t                mem_log_replay_req_d_i,
+    input bya_rollback_t                     rcv_log_ctl_q_i,
+    input logic               [   IRQ_W-1:0] log_stg_irq_d_o,
+    input logic                              log_sync_irq_halt_d_o,
+    input logic                              log_mem_full_q_o,
+    input logic                              log_mem_replay_q_o,
+    input bya_replay_rsp_t                   log_mem_rsp_q_o,
+    input logic                              log_all_replay_active_q_o,
+    input bya_fault_t                        log_rcv_fault_q_o,
+    input logic                              log_rcv_diff_q_o,
+    input logic               [     PTR_W:0] tail_q,
+    input logic               [     PTR_W:0] commit_q,
+    input logic               [     PTR_W:0] free_q,
+    input logic               [     PTR_W:0] free_d,
+    input logic               [     PTR_W:0] end_q,
+    input logic                              armed_q,
+    input logic                              pend_valid_q,
+    input logic                              pend_done_q,
+    input logic                              wr_pend,
+    input logic               [ORPHAN_W-1:0] orphan_q,
+    input logic                              rec_irq,
+    input logic                              rec_blocked,
+    input logic                              consume_replay,
+    input logic                              drop_old,
+    input logic                              diff,
+    input logic                              req_valid_q,
+    input logic                              answer,
+    input logic                              req_match,
+    input logic                              slot0_valid_q,
+    input logic                              slot1_valid_q,
+    input logic               [     PTR_W:0] slot0_ptr_q,
+    input logic               [   IRQ_W-1:0] replay_lines
 );
 
   typedef logic [PTR_W:0] ptr_t;
@@ -64,7 +72,7 @@ module bya_replay_log_chk
   end
 
   // ==========================================================================
-  // Pointer order
+  // Pointer order and overflow
   // ==========================================================================
   a_used_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) used <= ptr_t'(DEPTH));
@@ -80,11 +88,14 @@ module bya_replay_log_chk
     armed_q |-> (commit_q - free_q) < replay_span);
 
   a_free_only_consumed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_d - free_q) <= consumed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_d - free_q) <= consumed + ptr_t'(drop_old));
 
   a_full_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     past_valid_q |-> log_mem_full_q_o == (used == ptr_t'(DEPTH)));
+
+  a_never_overflows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rec_blocked);
 
   // ==========================================================================
   // Allocation and completion
@@ -103,19 +114,49 @@ module bya_replay_log_chk
   a_alloc_not_with_irq :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_log_alloc_d_i.valid |-> !rec_irq);
 
-  a_done_matches_pending :
+  a_done_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mem_log_done_d_i.valid |-> pend_valid_q && !pend_done_q);
+    mem_log_done_d_i.valid |-> orphan_q != '0 || (pend_valid_q && !pend_done_q));
 
-  a_irq_stage_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_irq |-> !irq_wr_valid_q || wr_irq);
-
-  a_irq_entry_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_irq_trap && !armed_q |-> !log_mem_full_q_o);
+  a_orphan_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) orphan_q <= ORPHAN_W'(READ_OUTSTANDING));
 
   a_irq_entry_consumed_at_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_irq |-> commit_q == tail_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_irq && !diff |-> commit_q == tail_q);
+
+  // ==========================================================================
+  // Consumption, once per replay
+  // ==========================================================================
+  logic [DEPTH-1:0] taken_q;
+  logic             take;
+
+  assign take = consume_replay | drop_old;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else if (rcv_log_ctl_q_i.flush) begin
+      taken_q <= '0;
+    end else if (take) begin
+      taken_q[commit_q[PTR_W-1:0]] <= 1'b1;
+    end
+  end
+
+  a_consumed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !taken_q[commit_q[PTR_W-1:0]]);
+
+  a_consume_in_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> armed_q && commit_q != end_q);
+
+  a_consume_or_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(consume_replay && drop_old));
+
+  a_drop_at_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_old |-> free_q == commit_q);
+
+  a_drop_before_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop_old |-> !pri_log_commit_i.valid && !mem_log_replay_req_d_i.valid);
 
   // ==========================================================================
   // Replay handshake
@@ -125,7 +166,7 @@ module bya_replay_log_chk
 
   a_request_in_replay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mem_log_replay_req_d_i.valid |-> log_all_replay_active_q_o);
+    mem_log_replay_req_d_i.valid |-> log_mem_replay_q_o);
 
   a_request_one_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -140,9 +181,45 @@ module bya_replay_log_chk
       req_valid_q
   ));
 
-  a_fault_cause :
+  a_answer_only_on_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> req_match && !diff);
+
+  a_miss_ends_replay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    log_rcv_fault_q_o.valid |-> log_rcv_fault_q_o.cause == CAUSE_REPLAY);
+    log_mem_rsp_q_o.valid && log_mem_rsp_q_o.miss |-> !log_mem_replay_q_o);
+
+  a_miss_no_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    log_mem_rsp_q_o.valid && log_mem_rsp_q_o.miss |-> !log_mem_rsp_q_o.err &&
+      log_mem_rsp_q_o.data == '0);
+
+  // ==========================================================================
+  // Differences
+  // ==========================================================================
+  a_no_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !log_rcv_fault_q_o.valid);
+
+  a_diff_in_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) diff |-> log_all_replay_active_q_o);
+
+  a_diff_pulse_in_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_rcv_diff_q_o |-> $past(
+      log_all_replay_active_q_o
+  ) && !log_all_replay_active_q_o);
+
+  a_diff_pulse_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_rcv_diff_q_o |=> !log_rcv_diff_q_o);
+
+  a_diff_discards :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    diff && !rec_irq |=> tail_q == commit_q && !armed_q);
+
+  // ==========================================================================
+  // Interrupt lines
+  // ==========================================================================
+  a_no_live_irq_in_replay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    armed_q |-> (log_stg_irq_d_o & ~replay_lines) == '0);
 
   // ==========================================================================
   // Lookahead
@@ -161,9 +238,6 @@ module bya_replay_log_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     log_all_replay_active_q_o && pri_log_commit_i.valid |-> slot0_valid_q);
 
-  a_consume_in_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) consume_replay |-> commit_q != end_q);
-
   a_halt_honoured :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     log_sync_irq_halt_d_o && !rcv_log_ctl_q_i.flush |=> !pri_log_commit_i.valid);
@@ -180,11 +254,14 @@ bind bya_replay_log bya_replay_log_chk #(
     .mem_log_done_d_i         (mem_log_done_d_i),
     .mem_log_replay_req_d_i   (mem_log_replay_req_d_i),
     .rcv_log_ctl_q_i          (rcv_log_ctl_q_i),
+    .log_stg_irq_d_o          (log_stg_irq_d_o),
     .log_sync_irq_halt_d_o    (log_sync_irq_halt_d_o),
     .log_mem_full_q_o         (log_mem_full_q_o),
+    .log_mem_replay_q_o       (log_mem_replay_q_o),
     .log_mem_rsp_q_o          (log_mem_rsp_q_o),
     .log_all_replay_active_q_o(log_all_replay_active_q_o),
     .log_rcv_fault_q_o        (log_rcv_fault_q_o),
+    .log_rcv_diff_q_o         (log_rcv_diff_q_o),
     .tail_q                   (tail_q),
     .commit_q                 (commit_q),
     .free_q                   (free_q),
@@ -194,13 +271,17 @@ bind bya_replay_log bya_replay_log_chk #(
     .pend_valid_q             (pend_valid_q),
     .pend_done_q              (pend_done_q),
     .wr_pend                  (wr_pend),
-    .irq_wr_valid_q           (irq_wr_valid_q),
-    .wr_irq                   (wr_irq),
+    .orphan_q                 (orphan_q),
     .rec_irq                  (rec_irq),
-    .beat_irq_trap            (beat_irq_trap),
-    .req_valid_q              (req_q.valid),
-    .slot0_valid_q            (slot_q[0].valid),
-    .slot1_valid_q            (slot_q[1].valid),
-    .slot0_ptr_q              (slot_q[0].ptr),
-    .consume_replay           (consume_replay)
+    .rec_blocked              (rec_blocked),
+    .consume_replay           (consume_replay),
+    .drop_old                 (drop_old),
+    .diff                     (diff),
+    .req_valid_q              (u_replay.req_q.valid),
+    .answer                   (u_replay.answer),
+    .req_match                (u_replay.req_match),
+    .slot0_valid_q            (u_replay.slot_q[0].valid),
+    .slot1_valid_q            (u_replay.slot_q[1].valid),
+    .slot0_ptr_q              (u_replay.slot_q[0].ptr),
+    .replay_lines             (u_replay.replay_lines)
 );

@@ -22,7 +22,10 @@ module bya_replay_log_prop_chk
   localparam int unsigned RING_W = $clog2(RING);
 
   typedef struct packed {
+    logic              valid;
     bya_instr_idx_t    idx;
+    logic [ADDR_W-1:0] addr;
+    logic [SIZE_W-1:0] size;
     logic              done;
     logic              err;
     logic [DATA_W-1:0] data;
@@ -41,12 +44,19 @@ module bya_replay_log_prop_chk
       head_q    <= '0;
       tail_q    <= '0;
       pending_q <= '0;
-      for (int i = 0; i < RING; i++) ring_q[i] <= '0;
+      for (int unsigned i = 0; i < RING; i++) ring_q[i] <= '0;
     end else begin
       if (mem_log_alloc_d_i.valid) begin
-        ring_q[tail_q]     <= '0;
-        ring_q[tail_q].idx <= mem_log_alloc_d_i.idx;
-        tail_q             <= tail_q + 1'b1;
+        ring_q[tail_q] <= '{
+            valid: 1'b1,
+            idx: mem_log_alloc_d_i.idx,
+            addr: mem_log_alloc_d_i.addr,
+            size: mem_log_alloc_d_i.size,
+            done: 1'b0,
+            err: 1'b0,
+            data: '0
+        };
+        tail_q <= tail_q + 1'b1;
       end
       if (mem_log_done_d_i.valid && pending_q != '0) begin
         ring_q[head_q].done <= 1'b1;
@@ -62,35 +72,41 @@ module bya_replay_log_prop_chk
   // ==========================================================================
   // Replay request waiting for its answer
   // ==========================================================================
-  logic           request_q;
-  bya_instr_idx_t request_idx_q;
+  // The request's valid bit is kept in request_q
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               request_q;
+  bya_devread_alloc_t request_info_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_q <= 1'b0;
     end else if (mem_log_replay_req_d_i.valid) begin
-      request_q     <= 1'b1;
-      request_idx_q <= mem_log_replay_req_d_i.idx;
+      request_q      <= 1'b1;
+      request_info_q <= mem_log_replay_req_d_i;
     end else if (log_mem_rsp_q_o.valid) begin
       request_q <= 1'b0;
     end
   end
 
-  // Youngest completed read of the requested instruction
-  logic              found;
-  logic              match_err;
-  logic [DATA_W-1:0] match_data;
+  // Youngest read issued for the requested instruction, in ring order from the oldest
+  // The instruction index of the match is known to be equal
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               found;
+  read_t              match;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [RING_W-1:0] position;
 
   always_comb begin
-    found      = 1'b0;
-    match_err  = 1'b0;
-    match_data = '0;
-    for (int i = 0; i < RING; i++) begin
-      if (ring_q[i].done && ring_q[i].idx == request_idx_q) begin
-        found      = 1'b1;
-        match_err  = ring_q[i].err;
-        match_data = ring_q[i].data;
+    found    = 1'b0;
+    match    = '0;
+    position = tail_q;
+    for (int unsigned i = 0; i < RING; i++) begin
+      if (ring_q[position].valid && ring_q[position].idx == request_info_q.idx) begin
+        found = 1'b1;
+        match = ring_q[position];
       end
+      position = position + 1'b1;
     end
   end
 
@@ -102,9 +118,14 @@ module bya_replay_log_prop_chk
 
   a_answer_is_first_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   log_mem_rsp_q_o.valid && request_q
-                   |-> found && log_mem_rsp_q_o.data == match_data
-                       && log_mem_rsp_q_o.err == match_err);
+                   log_mem_rsp_q_o.valid && !log_mem_rsp_q_o.miss && request_q
+                   |-> found && match.done && log_mem_rsp_q_o.data == match.data
+                       && log_mem_rsp_q_o.err == match.err);
+
+  a_answer_same_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   log_mem_rsp_q_o.valid && !log_mem_rsp_q_o.miss && request_q
+                   |-> match.addr == request_info_q.addr && match.size == request_info_q.size);
 
 endmodule
 

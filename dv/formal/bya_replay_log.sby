@@ -20,12 +20,15 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top bya_replay_log_fv bya_pkg.sv bya_ram_sp.sv bya_replay_log.sv bya_replay_log_fv.sv
+read_slang --top bya_replay_log_fv bya_pkg.sv bya_ram_sp.sv bya_replay_log_pkg.sv bya_replay_log_record.sv bya_replay_log_replay.sv bya_replay_log.sv bya_replay_log_fv.sv
 prep -top bya_replay_log_fv
 setundef -undriven -anyseq
 
 [files]
 ../../rtl/bya_pkg.sv
 ../../rtl/bya_ram_sp.sv
+../../rtl/bya_replay_log_pkg.sv
+../../rtl/bya_replay_log_record.sv
+../../rtl/bya_replay_log_replay.sv
 ../../rtl/bya_replay_log.sv
 bya_replay_log_fv.sv

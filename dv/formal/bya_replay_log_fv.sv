@@ -19,6 +19,7 @@ module bya_replay_log_fv
     input logic              done_i,
     input logic [DATA_W-1:0] data_i,
     input logic              close_i,
+    input logic              diverge_i,
 
     // epoch and rollback choices
     input logic confirm_i,
@@ -58,6 +59,7 @@ module bya_replay_log_fv
   bya_replay_rsp_t                log_mem_rsp_q_o;
   logic                           log_all_replay_active_q_o;
   bya_fault_t                     log_rcv_fault_q_o;
+  logic                           log_rcv_diff_q_o;
   logic               [IDX_W-1:0] pri_idx_q;
 
   bya_replay_log #(
@@ -66,6 +68,7 @@ module bya_replay_log_fv
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .irq_i                    ('0),
+      .cfg_i                    (CFG_RESET),
       .pri_log_commit_i         (pri_beat),
       .sig_log_commit_q_i       (reg_beat_q),
       .sig_log_close_q_i        (reg_close_q),
@@ -82,7 +85,8 @@ module bya_replay_log_fv
       .log_mem_replay_q_o       (log_mem_replay_q_o),
       .log_mem_rsp_q_o          (log_mem_rsp_q_o),
       .log_all_replay_active_q_o(log_all_replay_active_q_o),
-      .log_rcv_fault_q_o        (log_rcv_fault_q_o)
+      .log_rcv_fault_q_o        (log_rcv_fault_q_o),
+      .log_rcv_diff_q_o         (log_rcv_diff_q_o)
   );
 
   // ==========================================================================
@@ -126,6 +130,8 @@ module bya_replay_log_fv
   // ==========================================================================
   // Program: each instruction is a device load or not, fixed at first run
   // ==========================================================================
+  // A re-executed instruction may diverge from its first run: a logged device
+  // load then asks for another address or size, or commits without a load.
   typedef struct packed {
     logic              known;
     logic              devload;
@@ -150,39 +156,64 @@ module bya_replay_log_fv
     CORE_END
   } core_state_e;
 
+  // Device reads on the bus in issue order; late data of a flushed or discarded read
+  // is still delivered, and the core waits for the youngest
+  logic        [        1:0] read_count_q;
+  logic        [  IDX_W-1:0] read_idx_q   [2];
+  logic                      read_latest;
+
   core_state_e               core_q;
   instr_t                    current;
   logic                      halted;
+  logic                      at_end;
   logic                      new_instr;
-  logic                      is_devload;
   logic                      recorded;
+  logic                      skip_load;
+  logic                      kind_load;
+  logic                      is_devload;
+  logic        [ ADDR_W-1:0] req_addr;
+  logic        [ SIZE_W-1:0] req_size;
+  logic                      req_differs;
   logic                      issue_read;
   logic                      issue_replay;
   logic                      commit;
   logic                      data_back;
   logic        [BOUND_W-1:0] wait_q;
 
-  assign halted = rb_q != RB_IDLE;
-  assign current = (pri_idx_q < IDX_W'(PROGRAM)) ? program_q[pri_idx_q[IDX_W-2:0]] : '0;
+  // The log's halt reaches the core one cycle later, as through the stagger line
+  logic                      log_halt_q;
 
-  // A known instruction repeats its kind, address and size
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) log_halt_q <= 1'b0;
+    else log_halt_q <= log_sync_irq_halt_d_o;
+  end
+
+  assign halted = rb_q != RB_IDLE || log_halt_q;
+  assign at_end = pri_idx_q == IDX_W'(PROGRAM);
+  assign current = !at_end ? program_q[pri_idx_q[IDX_W-2:0]] : '0;
+
+  // A known instruction repeats its kind, address and size unless it diverges
   assign new_instr = !current.known;
-  assign is_devload = new_instr ? devload_i : current.devload;
   assign recorded = current.known && current.logged;
+  assign skip_load   = recorded && diverge_i && !devload_i && log_mem_replay_q_o
+                     && core_q == CORE_NEXT;
+  assign kind_load = new_instr ? devload_i : current.devload;
+  assign is_devload = kind_load && !skip_load;
+  assign req_addr = diverge_i ? addr_i : current.addr;
+  assign req_size = diverge_i ? size_i : current.size;
+  assign req_differs = req_addr != current.addr || req_size != current.size;
 
   assign issue_read   = core_q == CORE_NEXT && !halted && step_i && is_devload && !recorded
-                      && !log_mem_replay_q_o && !log_mem_full_q_o && pri_idx_q != IDX_W'(PROGRAM);
+                      && !log_mem_replay_q_o && !log_mem_full_q_o && !at_end && read_count_q != 2'd2;
   assign issue_replay = core_q == CORE_NEXT && !halted && step_i && is_devload && recorded
                       && log_mem_replay_q_o;
   assign commit       = !halted && step_i
-                      && ((core_q == CORE_NEXT && !is_devload && pri_idx_q != IDX_W'(PROGRAM))
-                          || core_q == CORE_COMMIT);
+                      && ((core_q == CORE_NEXT && !is_devload && !at_end) || core_q == CORE_COMMIT);
 
-  // Device read data: late data of a flushed read is still delivered
-  logic             read_out_q;
-  logic [IDX_W-1:0] read_idx_q;
-
-  assign data_back = read_out_q && done_i;
+  // Device reads on the bus in issue order; late data of a flushed or discarded read
+  // is still delivered, and the core waits for the youngest
+  assign data_back = read_count_q != 2'd0 && done_i;
+  assign read_latest = read_count_q == 2'd1 || read_idx_q[0] != read_idx_q[1];
 
   always_comb begin
     alloc            = '0;
@@ -195,8 +226,8 @@ module bya_replay_log_fv
     done.data        = data_i;
     replay_req       = '0;
     replay_req.valid = issue_replay;
-    replay_req.size  = current.size;
-    replay_req.addr  = current.addr;
+    replay_req.size  = req_size;
+    replay_req.addr  = req_addr;
     replay_req.idx   = bya_instr_idx_t'(pri_idx_q);
   end
 
@@ -229,6 +260,28 @@ module bya_replay_log_fv
   end
 
   // ==========================================================================
+  // Expected differences
+  // ==========================================================================
+  // A differing request or a skipped load ends replay. The log may answer only a
+  // request that repeats its first run.
+  logic diverged;
+  logic diff_due_q;
+  logic req_differs_q;
+
+  assign diverged = (issue_replay && req_differs) || (commit && skip_load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diff_due_q    <= 1'b0;
+      req_differs_q <= 1'b0;
+    end else begin
+      if (diverged) diff_due_q <= 1'b1;
+      else if (log_rcv_diff_q_o || rb_q == RB_FLUSH) diff_due_q <= 1'b0;
+      if (issue_replay) req_differs_q <= req_differs;
+    end
+  end
+
+  // ==========================================================================
   // State update
   // ==========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,7 +295,7 @@ module bya_replay_log_fv
       open_count_q    <= '0;
       reg_beat_q      <= '0;
       reg_close_q     <= '0;
-      read_out_q      <= 1'b0;
+      read_count_q    <= '0;
       for (int i = 0; i < PROGRAM; i++) program_q[i] <= '0;
     end else begin
       reg_beat_q        <= pri_beat;
@@ -252,7 +305,7 @@ module bya_replay_log_fv
       reg_close_q.count <= open_count_q + 1'b1;
 
       // record the kind of a new instruction
-      if (core_q == CORE_NEXT && !halted && step_i && new_instr && pri_idx_q != IDX_W'(PROGRAM)
+      if (core_q == CORE_NEXT && !halted && step_i && new_instr && !at_end
           && (issue_read || commit)) begin
         program_q[pri_idx_q].known   <= 1'b1;
         program_q[pri_idx_q].devload <= devload_i;
@@ -260,27 +313,41 @@ module bya_replay_log_fv
         program_q[pri_idx_q].size    <= size_i;
       end
 
-      if (issue_read) begin
-        program_q[pri_idx_q].logged <= 1'b1;
-        read_out_q <= 1'b1;
-        read_idx_q <= pri_idx_q;
+      // a divergence discards the log from this instruction on
+      if (diverged) begin
+        for (int i = 0; i < PROGRAM; i++) begin
+          if (IDX_W'(i) >= pri_idx_q) program_q[i].logged <= 1'b0;
+        end
+        program_q[pri_idx_q].devload <= !skip_load;
+        program_q[pri_idx_q].addr    <= req_addr;
+        program_q[pri_idx_q].size    <= req_size;
       end
 
       if (data_back) begin
-        program_q[read_idx_q].done <= 1'b1;
-        program_q[read_idx_q].data <= data_i;
-        read_out_q <= 1'b0;
+        if (read_latest) begin
+          program_q[read_idx_q[0]].done <= 1'b1;
+          program_q[read_idx_q[0]].data <= data_i;
+        end
+        read_idx_q[0] <= read_idx_q[1];
       end
+      if (issue_read) begin
+        program_q[pri_idx_q].logged <= 1'b1;
+        program_q[pri_idx_q].done <= 1'b0;
+        read_idx_q[read_count_q-2'(data_back)] <= pri_idx_q;
+      end
+      read_count_q <= read_count_q + 2'(issue_read) - 2'(data_back);
 
       unique case (core_q)
         CORE_NEXT: begin
           if (issue_read) core_q <= CORE_WAIT_DATA;
           else if (issue_replay) core_q <= CORE_WAIT_LOG;
         end
-        CORE_WAIT_DATA: if (data_back) core_q <= CORE_COMMIT;
-        CORE_WAIT_LOG:  if (log_mem_rsp_q_o.valid) core_q <= CORE_COMMIT;
-        CORE_COMMIT:    if (commit) core_q <= CORE_NEXT;
-        default:        core_q <= CORE_NEXT;
+        CORE_WAIT_DATA: if (data_back && read_count_q == 2'd1) core_q <= CORE_COMMIT;
+        CORE_WAIT_LOG: begin
+          if (log_mem_rsp_q_o.valid) core_q <= log_mem_rsp_q_o.miss ? CORE_NEXT : CORE_COMMIT;
+        end
+        CORE_COMMIT: if (commit) core_q <= CORE_NEXT;
+        default: core_q <= CORE_NEXT;
       endcase
 
       if (commit) begin
@@ -301,15 +368,16 @@ module bya_replay_log_fv
       unconf_q  <= unconf_q + 2'(do_close) - 2'(do_confirm);
       visible_q <= visible_q + 2'(reg_close_q.valid) - 2'(do_confirm);
 
-      // rollback: restart at the confirmed point, keep the read in flight
+      // rollback: restart at the confirmed point, keep the reads in flight; the
+      // index is restored with the flush, as the sync controller does
       if (rb_q == RB_FLUSH) begin
         unconf_q     <= '0;
         visible_q    <= '0;
         open_count_q <= '0;
+        pri_idx_q    <= confirmed_idx_q;
       end
       if (rb_q == RB_RELEASE) begin
-        core_q    <= CORE_NEXT;
-        pri_idx_q <= confirmed_idx_q;
+        core_q <= CORE_NEXT;
       end
     end
   end
@@ -321,10 +389,10 @@ module bya_replay_log_fv
   logic read_due;
 
   // The log must be in replay exactly while recorded loads remain
-  assign replay_due = core_q == CORE_NEXT && rb_q == RB_IDLE && is_devload && recorded
+  assign replay_due = core_q == CORE_NEXT && rb_q == RB_IDLE && kind_load && recorded
                     && !log_mem_replay_q_o;
-  assign read_due   = core_q == CORE_NEXT && rb_q == RB_IDLE && is_devload && !recorded
-                    && log_mem_replay_q_o && pri_idx_q != IDX_W'(PROGRAM);
+  assign read_due   = core_q == CORE_NEXT && rb_q == RB_IDLE && kind_load && !recorded
+                    && log_mem_replay_q_o && !at_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) wait_q <= '0;
@@ -334,10 +402,16 @@ module bya_replay_log_fv
 
   always_comb begin
     if (rst_ni) begin
-      // replayed data is the data first read, once per request
+      // replayed data is the data first read, once per request, for the same load only
       assert (!log_mem_rsp_q_o.valid || core_q == CORE_WAIT_LOG);
-      assert (!(log_mem_rsp_q_o.valid && core_q == CORE_WAIT_LOG)
-              || (current.done && log_mem_rsp_q_o.data == current.data && !log_mem_rsp_q_o.err));
+      assert (!(log_mem_rsp_q_o.valid && !log_mem_rsp_q_o.miss && core_q == CORE_WAIT_LOG)
+              || (!req_differs_q && current.done && log_mem_rsp_q_o.data == current.data
+                  && !log_mem_rsp_q_o.err));
+      // a differing request is answered with a miss that ends replay
+      assert (!(log_mem_rsp_q_o.valid && core_q == CORE_WAIT_LOG) || log_mem_rsp_q_o.miss == req_differs_q);
+      assert (!(log_mem_rsp_q_o.valid && log_mem_rsp_q_o.miss) || !log_mem_replay_q_o);
+      // a difference is reported once per divergence, never as a fault
+      assert (!log_rcv_diff_q_o || diff_due_q);
       assert (!log_rcv_fault_q_o.valid);
       assert (wait_q != BOUND_W'(WAIT_BOUND));
     end
@@ -345,9 +419,12 @@ module bya_replay_log_fv
 
   always_comb begin
     if (rst_ni) begin
-      cover (log_mem_rsp_q_o.valid && core_q == CORE_WAIT_LOG);
+      cover (log_mem_rsp_q_o.valid && !log_mem_rsp_q_o.miss && core_q == CORE_WAIT_LOG);
       cover (log_mem_rsp_q_o.valid && core_q == CORE_WAIT_LOG && rollback_i);
       cover (data_back && rb_q == RB_RESTORE);
+      cover (log_mem_rsp_q_o.valid && log_mem_rsp_q_o.miss);
+      cover (log_rcv_diff_q_o && !req_differs_q);
+      cover (issue_read && read_count_q == 2'd1);
     end
   end
 

@@ -20,6 +20,8 @@ module bya_replay_log_fv
     input logic [DATA_W-1:0] data_i,
     input logic              close_i,
     input logic              diverge_i,
+    input logic              devstore_i,
+    input logic              wfi_i,
 
     // epoch and rollback choices
     input logic confirm_i,
@@ -246,13 +248,20 @@ module bya_replay_log_fv
   // A confirm comes at the earliest in the cycle after the log saw the close
   assign do_confirm = confirm_i && visible_q != 2'd0 && rb_q == RB_IDLE;
 
+  // Other instructions may be device stores or WFIs, whatever the first run did
+  logic plain_commit;
+
+  assign plain_commit = commit && core_q == CORE_NEXT;
+
   always_comb begin
     pri_beat           = '0;
     pri_beat.valid     = commit;
     pri_beat.last      = commit;
-    pri_beat.mem_valid = commit && is_devload;
+    pri_beat.mem_valid = commit && (is_devload || (plain_commit && devstore_i));
+    pri_beat.mem_write = plain_commit && devstore_i;
+    pri_beat.wfi       = plain_commit && !devstore_i && wfi_i;
     pri_beat.mem_size  = current.size;
-    pri_beat.mem_addr  = current.addr;
+    pri_beat.mem_addr  = pri_beat.mem_write ? DEV_BASE_RESET : current.addr;
     if (!commit) pri_beat = '0;
     confirm       = '0;
     confirm.valid = do_confirm;
@@ -262,22 +271,26 @@ module bya_replay_log_fv
   // ==========================================================================
   // Expected differences
   // ==========================================================================
-  // A differing request or a skipped load ends replay. The log may answer only a
-  // request that repeats its first run.
+  // A differing request, a skipped load, a device store or a WFI with no wake entry
+  // ends replay. The log may answer only a request that repeats its first run.
   logic diverged;
   logic diff_due_q;
   logic req_differs_q;
+  logic beat_diverged_q;
 
-  assign diverged = (issue_replay && req_differs) || (commit && skip_load);
+  assign diverged = (issue_replay && req_differs) || (commit && skip_load) ||
+      (plain_commit && (devstore_i || wfi_i) && log_mem_replay_q_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      diff_due_q    <= 1'b0;
-      req_differs_q <= 1'b0;
+      diff_due_q      <= 1'b0;
+      req_differs_q   <= 1'b0;
+      beat_diverged_q <= 1'b0;
     end else begin
       if (diverged) diff_due_q <= 1'b1;
       else if (log_rcv_diff_q_o || rb_q == RB_FLUSH) diff_due_q <= 1'b0;
       if (issue_replay) req_differs_q <= req_differs;
+      beat_diverged_q <= plain_commit && (devstore_i || wfi_i) && log_mem_replay_q_o;
     end
   end
 
@@ -318,9 +331,11 @@ module bya_replay_log_fv
         for (int i = 0; i < PROGRAM; i++) begin
           if (IDX_W'(i) >= pri_idx_q) program_q[i].logged <= 1'b0;
         end
-        program_q[pri_idx_q].devload <= !skip_load;
-        program_q[pri_idx_q].addr    <= req_addr;
-        program_q[pri_idx_q].size    <= req_size;
+      end
+      if (commit && skip_load) program_q[pri_idx_q].devload <= 1'b0;
+      if (issue_replay && req_differs) begin
+        program_q[pri_idx_q].addr <= req_addr;
+        program_q[pri_idx_q].size <= req_size;
       end
 
       if (data_back) begin
@@ -425,6 +440,7 @@ module bya_replay_log_fv
       cover (log_mem_rsp_q_o.valid && log_mem_rsp_q_o.miss);
       cover (log_rcv_diff_q_o && !req_differs_q);
       cover (issue_read && read_count_q == 2'd1);
+      cover (log_rcv_diff_q_o && beat_diverged_q);
     end
   end
 

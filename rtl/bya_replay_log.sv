@@ -74,40 +74,37 @@ module bya_replay_log
   // ==========================================================================
   // State
   // ==========================================================================
-  ptr_t                              tail_q;
-  ptr_t                              commit_q;
-  ptr_t                              free_q;
-  ptr_t                              end_q;
-  ptr_t                              bound_q        [EPOCHS];
-  logic                              armed_q;
-  logic                              active_q;
-  logic                              high_water_q;
-  logic                              full_q;
-  logic                              irq_mask_q;
-  logic                              diff_q;
+  ptr_t                       tail_q;
+  ptr_t                       commit_q;
+  ptr_t                       free_q;
+  ptr_t                       end_q;
+  ptr_t                       bound_q        [EPOCHS];
+  logic                       armed_q;
+  logic                       active_q;
+  logic                       high_water_q;
+  logic                       full_q;
+  logic                       irq_mask_q;
+  logic                       diff_q;
 
   // ==========================================================================
   // Recording
   // ==========================================================================
-  logic                              consume_replay;
-  logic                              drop_old;
-  logic                              beat_diff;
-  logic                              diff;
-  logic                              rec_irq;
-  logic                              rec_blocked;
-  logic                              pend_valid_q;
-  logic                              pend_done_q;
-  ptr_t                              pend_ptr_q;
-  bya_log_entry_t                    pend_entry_q;
-  logic                              pend_fill;
-  logic           [LOG_ORPHAN_W-1:0] orphan_q;
-  logic                              wr;
-  logic                              wr_pend;
-  logic           [       PTR_W-1:0] wr_addr;
-  bya_log_entry_t                    wr_entry;
-  ptr_t                              tail_base;
-  logic                              live;
-  logic                              room;
+  logic                       consume_replay;
+  logic                       drop_old;
+  logic                       beat_diff;
+  logic                       diff;
+  logic                       rec_irq;
+  logic                       pend_valid_q;
+  logic                       pend_done_q;
+  ptr_t                       pend_ptr_q;
+  bya_log_entry_t             pend_entry_q;
+  logic                       pend_fill;
+  logic                       wr;
+  logic           [PTR_W-1:0] wr_addr;
+  bya_log_entry_t             wr_entry;
+  ptr_t                       tail_base;
+  logic                       live;
+  logic                       room;
 
   // At a difference the differing entry and every younger one are discarded. A beat
   // that ends replay there belongs to the live run and may log an entry in its place.
@@ -131,15 +128,12 @@ module bya_replay_log
       .alloc_i       (mem_log_alloc_d_i),
       .done_i        (mem_log_done_d_i),
       .rec_o         (rec_irq),
-      .rec_blocked_o (rec_blocked),
       .pend_valid_q_o(pend_valid_q),
       .pend_done_q_o (pend_done_q),
       .pend_ptr_q_o  (pend_ptr_q),
       .pend_entry_q_o(pend_entry_q),
       .pend_fill_o   (pend_fill),
-      .orphan_q_o    (orphan_q),
       .wr_o          (wr),
-      .wr_pend_o     (wr_pend),
       .wr_addr_o     (wr_addr),
       .wr_entry_o    (wr_entry)
   );
@@ -296,14 +290,7 @@ module bya_replay_log
   // Consumption follows the unregistered beat, so the registered beat and the close count
   // are spare, as are the rollback controls this unit does not act on
   wire unused_inputs;
-  assign unused_inputs = ^{
-      sig_log_commit_q_i,
-      sig_log_close_q_i.count,
-      rcv_log_ctl_q_i,
-      wr_pend,
-      orphan_q,
-      rec_blocked
-  };
+  assign unused_inputs = ^{sig_log_commit_q_i, sig_log_close_q_i.count, rcv_log_ctl_q_i};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -8,30 +8,27 @@ module bya_replay_log_record
 #(
     parameter int unsigned PTR_W = 8
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  bya_commit_beat_t                      beat_i,
-    input  bya_instr_idx_t                        beat_idx_i,
-    input  logic                                  flush_i,
-    input  logic                                  live_i,
-    input  logic                                  room_i,
-    input  logic               [       IRQ_W-1:0] irq_seen_i,
-    input  logic               [         PTR_W:0] tail_i,
-    input  logic                                  discard_i,
-    input  bya_devread_alloc_t                    alloc_i,
-    input  bya_devread_done_t                     done_i,
-    output logic                                  rec_o,
-    output logic                                  rec_blocked_o,
-    output logic                                  pend_valid_q_o,
-    output logic                                  pend_done_q_o,
-    output logic               [         PTR_W:0] pend_ptr_q_o,
-    output bya_log_entry_t                        pend_entry_q_o,
-    output logic                                  pend_fill_o,
-    output logic               [LOG_ORPHAN_W-1:0] orphan_q_o,
-    output logic                                  wr_o,
-    output logic                                  wr_pend_o,
-    output logic               [       PTR_W-1:0] wr_addr_o,
-    output bya_log_entry_t                        wr_entry_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  bya_commit_beat_t               beat_i,
+    input  bya_instr_idx_t                 beat_idx_i,
+    input  logic                           flush_i,
+    input  logic                           live_i,
+    input  logic                           room_i,
+    input  logic               [IRQ_W-1:0] irq_seen_i,
+    input  logic               [  PTR_W:0] tail_i,
+    input  logic                           discard_i,
+    input  bya_devread_alloc_t             alloc_i,
+    input  bya_devread_done_t              done_i,
+    output logic                           rec_o,
+    output logic                           pend_valid_q_o,
+    output logic                           pend_done_q_o,
+    output logic               [  PTR_W:0] pend_ptr_q_o,
+    output bya_log_entry_t                 pend_entry_q_o,
+    output logic                           pend_fill_o,
+    output logic                           wr_o,
+    output logic               [PTR_W-1:0] wr_addr_o,
+    output bya_log_entry_t                 wr_entry_o
 );
 
   // ==========================================================================
@@ -83,7 +80,6 @@ module bya_replay_log_record
   assign rec_wfi_req = wfi_idle_q & ~wfi_logged_q & ~beat_irq_trap & (pri_irq_q != '0);
   assign rec_req = (beat_irq_trap | rec_wfi_req) & live_i;
   assign rec_o = rec_req & room_i;
-  assign rec_blocked_o = rec_req & ~room_i;
 
   always_comb begin
     rec_entry = '{
@@ -217,7 +213,6 @@ module bya_replay_log_record
   // RAM write, completed device read first
   // ==========================================================================
   assign wr_o           = wr_pend | wr_irq;
-  assign wr_pend_o      = wr_pend;
   assign wr_addr_o      = wr_pend ? pend_ptr_q[PTR_W-1:0] : irq_wr_ptr_q[PTR_W-1:0];
   assign wr_entry_o     = wr_pend ? pend_entry_q : irq_wr_entry_q;
 
@@ -225,7 +220,6 @@ module bya_replay_log_record
   assign pend_done_q_o  = pend_done_q;
   assign pend_ptr_q_o   = pend_ptr_q;
   assign pend_entry_q_o = pend_entry_q;
-  assign orphan_q_o     = orphan_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the flags, the destination word and the last beat's fields are read

@@ -89,23 +89,27 @@ module bya_replay_log_replay
   // ==========================================================================
   // Differences at a commit
   // ==========================================================================
-  // Entries older than the restored index are freed before the first commit
+  logic in_device;
+  logic in_actuator;
   logic device_store;
   logic irq_next;
   logic skipped;
   logic beat_diff;
   logic drop;
 
-  assign device_store = beat_i.mem_valid & beat_i.mem_write & ~beat_i.trap & (in_region(
-      beat_i.mem_addr, cfg_i.dev_base, cfg_i.dev_mask
-  ) | in_region(
-      beat_i.mem_addr, cfg_i.act_base, cfg_i.act_mask
-  ));
+  assign in_device = in_region(beat_i.mem_addr, cfg_i.dev_base, cfg_i.dev_mask);
+  assign in_actuator = in_region(beat_i.mem_addr, cfg_i.act_base, cfg_i.act_mask);
+  assign device_store = beat_i.mem_valid & beat_i.mem_write & ~beat_i.trap &
+      (in_device | in_actuator);
   assign irq_next = slot_q[0].valid & slot_q[0].entry.kind == KIND_IRQ & eq_prev0;
   assign skipped = slot_q[0].valid & (eq_idx0 | passed0);
 
+  // An interrupt trap that consumes no entry is a difference as well, because live
+  // lines are masked and only logged lines can have caused it.
   assign beat_diff = armed_q_i & beat_last & ~hit & ~flush_i &
       (skipped | (beat_i.wfi & ~irq_next) | device_store | (beat_i.trap & beat_i.interrupt));
+
+  // Entries older than the restored index are freed before the first commit
   assign drop = armed_q_i & fresh_q & ~flush_i & ~beat_i.valid & slot_q[0].valid & passed0;
 
   // ==========================================================================

@@ -277,6 +277,7 @@ module bya_replay_log_fv
   logic diff_due_q;
   logic req_differs_q;
   logic beat_diverged_q;
+  logic [1:0] diff_age_q;
 
   assign diverged = (issue_replay && req_differs) || (commit && skip_load) ||
       (plain_commit && (devstore_i || wfi_i) && log_mem_replay_q_o);
@@ -286,7 +287,9 @@ module bya_replay_log_fv
       diff_due_q      <= 1'b0;
       req_differs_q   <= 1'b0;
       beat_diverged_q <= 1'b0;
+      diff_age_q      <= '0;
     end else begin
+      diff_age_q <= diff_due_q && diff_age_q != 2'd3 ? diff_age_q + 1'b1 : '0;
       if (diverged) diff_due_q <= 1'b1;
       else if (log_rcv_diff_q_o || rb_q == RB_FLUSH) diff_due_q <= 1'b0;
       if (issue_replay) req_differs_q <= req_differs;
@@ -427,6 +430,7 @@ module bya_replay_log_fv
       assert (!(log_mem_rsp_q_o.valid && log_mem_rsp_q_o.miss) || !log_mem_replay_q_o);
       // a difference is reported once per divergence, never as a fault
       assert (!log_rcv_diff_q_o || diff_due_q);
+      assert (!(diff_due_q && diff_age_q == 2'd2));
       assert (!log_rcv_fault_q_o.valid);
       assert (wait_q != BOUND_W'(WAIT_BOUND));
     end

@@ -1,6 +1,7 @@
 rtl/bya_pkg.sv
 rtl/bya_secded_pkg.sv
 rtl/bya_ram_sp.sv
+-f rtl/macro/bya_macro.f
 rtl/bya_crc64.sv
 rtl/bya_stagger.sv
 rtl/bya_signature.sv

@@ -1,0 +1,1 @@
+rtl/macro/fakeram_256x128.sv

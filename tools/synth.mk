@@ -29,10 +29,9 @@ SYNTH_LEFS      := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
                    $(ASAP7_DIR)/lef/fakeram_256x128.lef
 SYNTH_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# The replay log RAM wrapper is still a flop model of 32 kbit. It is kept as
-# a black box so that the rest of the design is timed; clear this once the
-# wrapper instantiates the macro.
-SYNTH_BLACKBOX  ?= bya_ram_sp
+# Simulation views of the macros, left out of synthesis
+SYNTH_MODELS    ?= rtl/macro/bya_macro.f
+SYNTH_BLACKBOX  ?=
 
 # Worst path into each group of registers, or from one group to another
 # (FROM>TO): the two stages of the forwarding lookup
@@ -45,6 +44,7 @@ SYNTH_ARGS       = -top $(SYNTH_TOP) -f $(RTL_F) -sdc $(SYNTH_SDC) -out $(SYNTH_
                    $(foreach f,$(SYNTH_LEFS),-lef $(f)) \
                    $(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') \
                    $(foreach m,$(SYNTH_BLACKBOX),-blackbox $(m)) \
+                   $(foreach m,$(SYNTH_MODELS),-models $(m)) \
                    $(foreach p,$(SYNTH_FOCUS),-focus '$(p)')
 
 PNR_DIR         ?= $(BUILD)/pnr

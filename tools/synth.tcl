@@ -1,7 +1,7 @@
 # ============================================================================
 # synth.tcl : gatesyn synthesis of one top with timing reports
 # ============================================================================
-# Usage: gatesyn synth.tcl -top T -f LIST -sdc SDC -out DIR [-lib L]... [...]
+# Usage: gatesyn synth.tcl -top T -f LIST -sdc SDC -out DIR [-lib L]... [-models LIST]... [...]
 
 # ----------------------------------------------------------------------------
 # Arguments
@@ -17,6 +17,7 @@ set dont_use {}
 set boxes    {}
 set focus    {}
 set resets   {}
+set models   {}
 
 foreach {key value} $argv {
   switch -- $key {
@@ -31,6 +32,7 @@ foreach {key value} $argv {
     -blackbox { lappend boxes $value }
     -focus    { lappend focus $value }
     -reset    { lappend resets $value }
+    -models   { lappend models $value }
     default   { puts stderr "synth.tcl: unknown argument $key"; exit 2 }
   }
 }
@@ -42,24 +44,34 @@ if {[llength $libs] == 0} { puts stderr "synth.tcl: no -lib given"; exit 2 }
 # ----------------------------------------------------------------------------
 # File list
 # ----------------------------------------------------------------------------
-# Only plain paths and +incdir+ are taken, so that a list with other options
-# stops the run instead of being half read.
+# Only plain paths, +incdir+ and nested -f lists are taken, so that a list
+# with other options stops the run instead of being half read. A nested list
+# named by -models holds simulation views of macros, which come from their
+# Liberty here, and is skipped.
 set sources  {}
 set includes {}
-set handle [open $file_list r]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim [regsub {//.*$|#.*$} $line ""]]
-  if {$line eq ""} { continue }
-  if {[regexp {^\+incdir\+(.+)$} $line -> dirs]} {
-    foreach dir [split [string trimright $dirs +] +] { lappend includes $dir }
-  } elseif {[string index $line 0] in {- +}} {
-    puts stderr "synth.tcl: $file_list: option not handled: $line"
-    exit 2
-  } else {
-    lappend sources $line
+
+proc read_file_list {file_list} {
+  global sources includes models
+  set handle [open $file_list r]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  foreach line $lines {
+    set line [string trim [regsub {//.*$|#.*$} $line ""]]
+    if {$line eq ""} { continue }
+    if {[regexp {^\+incdir\+(.+)$} $line -> dirs]} {
+      foreach dir [split [string trimright $dirs +] +] { lappend includes $dir }
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      if {$nested ni $models} { read_file_list $nested }
+    } elseif {[string index $line 0] in {- +}} {
+      puts stderr "synth.tcl: $file_list: option not handled: $line"
+      exit 2
+    } else {
+      lappend sources $line
+    }
   }
 }
-close $handle
+read_file_list $file_list
 
 # ----------------------------------------------------------------------------
 # Libraries and settings

@@ -45,13 +45,15 @@ SYNTH_ARGS       = -top $(SYNTH_TOP) -f $(RTL_F) -sdc $(SYNTH_SDC) -out $(SYNTH_
                    $(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') \
                    $(foreach m,$(SYNTH_BLACKBOX),-blackbox $(m)) \
                    $(foreach m,$(SYNTH_MODELS),-models $(m)) \
+                   $(foreach p,$(SYNTH_PARAMS),-param $(p)) \
+                   $(if $(SYNTH_STAGES),-stages $(SYNTH_STAGES)) \
                    $(foreach p,$(SYNTH_FOCUS),-focus '$(p)')
 
 PNR_DIR         ?= $(BUILD)/pnr
 PNR_CONFIG      := syn/config.mk
 PNR_TOOL        ?= $(or $(PNR_EXE),laypnr)
 
-.PHONY: synth pnr-setup
+.PHONY: synth
 
 # ============================================================================
 # Synthesis and summary
@@ -100,21 +102,5 @@ synth:
 	done; \
 	echo; echo "synth: netlist $$dir/$(SYNTH_TOP).v, log $$log"; \
 	case "$$slack" in -*) echo "synth: the clock is missed"; exit 1;; esac
-
-# ============================================================================
-# Layout set-up
-# ============================================================================
-# Takes the netlist of synth through the floorplan of the stock flow, which
-# checks the config, the macro and the power grid before a full layout.
-pnr-setup: synth
-	@[ -z "$(SYNTH_BLACKBOX)" ] || { echo "pnr-setup: $(SYNTH_BLACKBOX) is a black box in the netlist, so it has no layout view"; exit 1; }
-	@command -v $(PNR_TOOL) > /dev/null || { echo "pnr-setup: $(PNR_TOOL) not found"; exit 1; }
-	@mkdir -p $(PNR_DIR)
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$$(command -v $(PNR_TOOL)) \
-	  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(SYNTH_TOP).v) NUM_CORES=$(JOBS) floorplan \
-	  > $(PNR_DIR)/floorplan.log 2>&1 || { tail -30 $(PNR_DIR)/floorplan.log; exit 1; }
-	@grep -E '^Design area' $(PNR_DIR)/floorplan.log | tail -1
-	@echo "pnr-setup: floorplan in $(PNR_DIR), log $(PNR_DIR)/floorplan.log"
 
 .DEFAULT_GOAL := $(SYNTH_SAVED_GOAL)

@@ -18,6 +18,8 @@ set boxes    {}
 set focus    {}
 set resets   {}
 set models   {}
+set params   {}
+set stages   ""
 
 foreach {key value} $argv {
   switch -- $key {
@@ -33,6 +35,8 @@ foreach {key value} $argv {
     -focus    { lappend focus $value }
     -reset    { lappend resets $value }
     -models   { lappend models $value }
+    -param    { lappend params $value }
+    -stages   { set stages $value }
     default   { puts stderr "synth.tcl: unknown argument $key"; exit 2 }
   }
 }
@@ -84,6 +88,7 @@ foreach pattern $dont_use { set_dont_use $pattern }
 set rtl_options [list -top $top]
 foreach dir $includes { lappend rtl_options -include $dir }
 foreach box $boxes { lappend rtl_options -blackbox $box }
+foreach param $params { lappend rtl_options -parameter $param }
 read_rtl {*}$rtl_options {*}$sources
 set_design_rules -same_polarity
 if {[llength $resets] > 0} { set_reset_inputs $resets }
@@ -93,7 +98,12 @@ read_sdc $sdc_file
 # ----------------------------------------------------------------------------
 # Build and reports
 # ----------------------------------------------------------------------------
-synthesize
+# The inner stages guide the equivalence check of the routed netlist
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v

@@ -21,6 +21,7 @@ UNITS      := sync_ctrl store_fifo
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/signoff.mk
 -include dv/coverage.mk
 -include dv/programs.mk
 -include dv/model/model.mk

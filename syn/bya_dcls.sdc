@@ -9,9 +9,12 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # Port budgets
 # The lockstep ports are driven from core flops placed next to the block, so
-# they get a fifth of the cycle; the bus ports get the same.
+# they get a fifth of the cycle; the bus ports get the same. The earliest
+# input comes from a flop on the same clock tree, after its insertion delay
+# (about 150 ps) and clock-to-output delay, which a tenth of the cycle covers.
+# A unit laid out alone would otherwise buffer every input for hold.
 set input_max  [expr {0.20 * $clock_period}]
-set input_min  20
+set input_min  [expr {0.10 * $clock_period}]
 set output_max [expr {0.20 * $clock_period}]
 set output_min 20
 

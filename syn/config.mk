@@ -7,12 +7,14 @@ PROJECT_ROOT          := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
+# The layout is run once per unit, with DESIGN_NAME set to the unit's module
+# and the synthesized netlist given as SYNTH_NETLIST_FILES.
 export PLATFORM        = asap7
-export DESIGN_NAME     = bya_dcls
-export DESIGN_NICKNAME = bya_dcls
+export DESIGN_NAME     ?= bya_dcls
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 export VERILOG_FILES   = $(addprefix $(PROJECT_ROOT)/, \
-                           $(shell grep -v -E '^[[:space:]]*(\#|//|$$)' $(PROJECT_ROOT)/rtl/bya_dcls.f))
+                           $(shell grep -v -E '^[[:space:]]*(\#|//|-|$$)' $(PROJECT_ROOT)/rtl/bya_dcls.f))
 export SDC_FILE        = $(PROJECT_ROOT)/syn/bya_dcls.sdc
 
 # ----------------------------------------------------------------------------
@@ -29,10 +31,10 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # The macro has timing views but no layout, so the GDS merge must accept it
 # empty.
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+export GDS_ALLOW_EMPTY  = fake.*
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement
@@ -41,3 +43,16 @@ export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# The macro is 84 um tall, more than the side of a square core around the
+# replay log's own cells at 45 %, so that unit gets a sparser core.
+ifeq ($(DESIGN_NAME),bya_replay_log)
+export CORE_UTILIZATION  = 15
+endif
+
+# ----------------------------------------------------------------------------
+# Units laid out
+# ----------------------------------------------------------------------------
+# The whole block is about 108,000 cells, so each unit is laid out as its own
+# top with the same settings and constraints.
+PNR_UNITS = sync_ctrl recovery replay_log stagger signature store_fifo state_ckpt

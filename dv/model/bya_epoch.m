@@ -21,7 +21,7 @@ const
   MAX_IRQS      : 1;
   MAX_APPLY     : 1;
   BUDGET        : 2;
-  VARIANTS      : 3;
+  VARIANTS      : 4;
 
   -- Design choices under test; the shipped settings are all true.
   -- Each false setting has a counterexample in the model notes.
@@ -31,13 +31,20 @@ const
   BLOCK_CONFIRMS       : true;
   CHECKER_GATES_DEVRD  : true;
   APPLY_FENCES_DEVRD   : true;
+  APPLY_HOLDS_DEVRD    : true;
+  CHECKED_WAITS_CONFIRM: true;
+  REPLAY_FROM_INDEX    : true;
+  DIFF_IS_RECOVERED    : true;
+  STORE_ENDS_REPLAY    : true;
+  WFI_ENDS_REPLAY      : true;
+  HOLD_FROM_ACCEPTANCE : true;
 
 type
   Pos      : 0..PROG_LEN;
   Idx      : 0..MAX_IDX;
   EpochId  : 0..EPOCH_IDS-1;
   Variant  : 0..VARIANTS-1;
-  Kind     : enum { K_ALU, K_ST, K_DST, K_ACT, K_DLD, K_LDX };
+  Kind     : enum { K_ALU, K_ST, K_DST, K_ACT, K_DLD, K_SLD, K_LDX, K_LDW, K_WFI };
   Agent    : enum { A_SYNC, A_CKPT, A_RCV };
   MsgType  : enum { M_CONFIRM, M_RESTORE, M_RESTORE_DONE, M_RELEASE, M_FAULT };
   Cause    : enum { C_MISMATCH, C_DEVREQ, C_REPLAY };
@@ -82,18 +89,22 @@ type
   DevRead : record
     pos     : Pos;
     dropped : boolean;
+    orphan  : boolean;
   end;
 
-  LogKind  : enum { L_DEV, L_IRQ };
+  -- stale: read while an older device store had not reached the device
+  LogKind  : enum { L_DEV, L_IRQ, L_WAKE };
   LogEntry : record
-    kind : LogKind;
-    idx  : Idx;
-    pos  : Pos;
-    done : boolean;
+    kind     : LogKind;
+    idx      : Idx;
+    pos      : Pos;
+    done     : boolean;
+    addr_bad : boolean;
+    stale    : boolean;
   end;
 
   SyncState : enum { SY_RUN, SY_WAIT_RELEASE };
-  ApplyState: enum { AP_NONE, AP_PENDING, AP_HALT };
+  ApplyState: enum { AP_NONE, AP_PENDING, AP_ACCEPTED, AP_HALT };
   CkptState : enum { CK_RUN, CK_FLUSHED, CK_RESTORING };
   RcvState  : enum { RV_IDLE, RV_HALT, RV_RESTORE, RV_RECOVERY, RV_SAFE };
 
@@ -105,6 +116,7 @@ var
   pri_bad   : boolean;
   pri_req   : ReqKind;
   pri_rsp   : boolean;
+  pri_sleep : boolean;
   chk_idx   : Idx;
 
   -- message queues
@@ -163,6 +175,7 @@ var
   applies   : 0..MAX_APPLY;
   released  : Pos;
   dev_read  : array [Pos] of boolean;
+  dev_store : array [Pos] of boolean;
   replay_hit: boolean;
 
 -- ============================================================================
@@ -175,25 +188,32 @@ begin
   case 0:
     switch p
     case 0: return K_DST;
-    case 1: return K_DLD;
+    case 1: return K_SLD;
     case 2: return K_ST;
     case 3: return K_DLD;
     else    return K_ALU;
     endswitch;
   case 1:
     switch p
-    case 0: return K_LDX;
+    case 0: return K_LDW;
     case 1: return K_ST;
     case 2: return K_ACT;
-    case 3: return K_DLD;
+    case 3: return K_LDX;
     else    return K_ST;
     endswitch;
-  else
+  case 2:
     switch p
     case 0: return K_ST;
     case 1: return K_ST;
     case 2: return K_ST;
     case 3: return K_DLD;
+    else    return K_ALU;
+    endswitch;
+  else
+    switch p
+    case 0: return K_WFI;
+    case 1: return K_DLD;
+    case 2: return K_SLD;
     else    return K_ALU;
     endswitch;
   endswitch;
@@ -204,10 +224,34 @@ begin
   return k = K_ST | k = K_DST | k = K_ACT;
 end;
 
--- K_LDX sits in the device region until the apply moves the region
+function is_devstore(k : Kind) : boolean;
+begin
+  return k = K_DST | k = K_ACT;
+end;
+
+-- K_LDX and K_LDW sit in the device region until the apply moves the
+-- region, K_LDW also in the speculative-read window
 function is_devload(k : Kind) : boolean;
 begin
-  return k = K_DLD | (k = K_LDX & region = 0);
+  return k = K_DLD | k = K_SLD | ((k = K_LDX | k = K_LDW) & region = 0);
+end;
+
+-- every device-class read outside the window is a checked read of a
+-- register with side effects
+function is_spec(k : Kind) : boolean;
+begin
+  return k = K_SLD | (k = K_LDW & region = 0);
+end;
+
+-- an older device store of the program that has not reached the device
+function device_behind(p : Pos) : boolean;
+begin
+  for q : Pos do
+    if q < p then
+      if is_devstore(prog(variant, q)) & !dev_store[q] then return true; endif;
+    endif;
+  endfor;
+  return false;
 end;
 
 function next_store(p : Pos) : Pos;
@@ -295,9 +339,79 @@ begin
   return false;
 end;
 
+-- the log still holds a device entry of this instruction
+function logged(p : Pos) : boolean;
+begin
+  for i : 0..LOG_DEPTH-1 do
+    if i < log_n then
+      if log[i].kind = L_DEV & log[i].pos = p then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
 function owed() : boolean;
 begin
   return held != R_NONE & held_st != H_ANSWERED;
+end;
+
+-- a device-class read issued on AR, or answered, and not yet committed
+function devread_in_flight() : boolean;
+begin
+  return held = R_DEVLOAD & held_st != H_WAIT & held_st != H_FAULTED;
+end;
+
+-- ============================================================================
+-- First replay difference
+-- ============================================================================
+-- The differing entry and every younger one are discarded and replay ends,
+-- which unmasks live interrupts. Late data of a discarded pending entry is
+-- dropped: those entries are the youngest pending ones, so their reads are
+-- the youngest in flight.
+procedure replay_difference();
+var pending : 0..LOG_DEPTH;
+    marked  : 0..LOG_DEPTH;
+begin
+  assert replay "difference outside replay";
+  if !DIFF_IS_RECOVERED then
+    raise_fault(C_REPLAY);
+    return;
+  endif;
+
+  pending := 0;
+  for i : 0..LOG_DEPTH-1 do
+    if i >= replay_ptr & i < log_n then
+      if !log[i].done then pending := pending + 1; endif;
+    endif;
+  endfor;
+  marked := 0;
+  for j : 0..READS_OUT-1 do
+    if READS_OUT-1-j < rd_n & marked < pending then
+      if !rd[READS_OUT-1-j].orphan then
+        assert rd[READS_OUT-1-j].dropped "discarded entry belongs to a live read";
+        rd[READS_OUT-1-j].orphan := true;
+        marked := marked + 1;
+      endif;
+    endif;
+  endfor;
+  assert marked = pending "discarded pending entry without its read";
+
+  for i : 0..LOG_DEPTH-1 do
+    if i >= replay_ptr & i < log_n then undefine log[i]; endif;
+  endfor;
+  log_n  := replay_ptr;
+  replay := false;
+end;
+
+-- a log entry whose instruction has committed without consuming it; a
+-- wake entry is consumed just after its WFI commits
+function entry_passed() : boolean;
+begin
+  if !replay then return false; endif;
+  if log[replay_ptr].kind = L_WAKE then
+    return log[replay_ptr].idx < pri_idx;
+  endif;
+  return log[replay_ptr].idx <= pri_idx;
 end;
 
 -- ============================================================================
@@ -333,7 +447,7 @@ end;
 -- ============================================================================
 -- Commit of one primary instruction
 -- ============================================================================
-procedure commit(k : Kind; trap : boolean; consumed : boolean);
+procedure commit(k : Kind; trap : boolean; consumed : boolean; req_bad : boolean);
 var close : boolean;
 begin
   -- open slot of the delta FIFO
@@ -342,20 +456,24 @@ begin
   endif;
 
   -- replay log: an entry for this index must have been consumed
-  if replay & !consumed then
-    if log[replay_ptr].idx = pri_idx then
-      raise_fault(C_REPLAY);
-    endif;
+  if !consumed & entry_passed() then
+    replay_difference();
   endif;
 
-  -- store written into its reserved slot
+  -- a corrected device store ahead of logged reads
+  if STORE_ENDS_REPLAY & replay & is_devstore(k) & !trap then
+    replay_difference();
+  endif;
+
+  -- store written into its reserved slot; a corrupted device store goes
+  -- to RAM instead, as with a mis-addressed channel select
   if is_store(k) & !trap then
     assert reserved "store committed without a slot";
     sf[sf_n].pos       := pri_pos;
     sf[sf_n].epoch     := open_ep;
     sf[sf_n].confirmed := false;
-    sf[sf_n].device    := (k = K_DST | k = K_ACT);
-    sf[sf_n].bad       := pri_bad;
+    sf[sf_n].device    := is_devstore(k) & !req_bad;
+    sf[sf_n].bad       := pri_bad | req_bad;
     sf[sf_n].issued    := false;
     sf_n     := sf_n + 1;
     reserved := false;
@@ -363,7 +481,7 @@ begin
   endif;
 
   open_cnt := open_cnt + 1;
-  open_bad := open_bad | pri_bad;
+  open_bad := open_bad | pri_bad | req_bad;
   pri_idx  := pri_idx + 1;
   if !trap then pri_pos := pri_pos + 1; endif;
 
@@ -383,6 +501,7 @@ startstate "reset"
   pri_bad  := false;
   pri_req  := R_NONE;
   pri_rsp  := false;
+  pri_sleep:= false;
   chk_idx  := 0;
   for a : Agent do
     queue[a].count := 0;
@@ -435,7 +554,7 @@ startstate "reset"
   irqs     := 0;
   applies  := 0;
   released := next_store(0);
-  for p : Pos do dev_read[p] := false; endfor;
+  for p : Pos do dev_read[p] := false; dev_store[p] := false; endfor;
   replay_hit := false;
 endstartstate;
 endruleset;
@@ -443,9 +562,16 @@ endruleset;
 -- ============================================================================
 -- Primary core
 -- ============================================================================
+function pri_ready() : boolean;
+begin
+  return !pri_halted() & pri_req = R_NONE & !pri_sleep & !log_head_irq()
+       & pri_pos < PROG_LEN;
+end;
+
+ruleset corrupt : boolean do
 rule "primary presents a store request"
-  !pri_halted() & pri_req = R_NONE & !log_head_irq()
-  & pri_pos < PROG_LEN & is_store(prog(variant, pri_pos))
+  pri_ready() & is_store(prog(variant, pri_pos))
+  & (!corrupt | (faults < MAX_FAULTS & is_devstore(prog(variant, pri_pos))))
 ==>
 begin
   pri_req  := R_STORE;
@@ -454,12 +580,14 @@ begin
   held_st  := H_WAIT;
   held_idx := pri_idx;
   held_pos := pri_pos;
+  held_bad := corrupt;
+  if corrupt then faults := faults + 1; endif;
 end;
+endruleset;
 
 ruleset corrupt : boolean do
 rule "primary presents a device load"
-  !pri_halted() & pri_req = R_NONE & !log_head_irq()
-  & pri_pos < PROG_LEN & is_devload(prog(variant, pri_pos))
+  pri_ready() & is_devload(prog(variant, pri_pos))
   & (!corrupt | faults < MAX_FAULTS)
 ==>
 begin
@@ -476,16 +604,39 @@ end;
 endruleset;
 
 rule "primary commits a register or normal load instruction"
-  !pri_halted() & pri_req = R_NONE & !log_head_irq()
-  & pri_pos < PROG_LEN
+  pri_ready()
   & !is_store(prog(variant, pri_pos)) & !is_devload(prog(variant, pri_pos))
 ==>
+var k : Kind;
 begin
-  -- a normal load of a location that was once read as a device
-  if prog(variant, pri_pos) = K_LDX then
-    assert !dev_read[pri_pos] "device read repeated as a normal load";
+  k := prog(variant, pri_pos);
+
+  -- a normal load that passes its own device entry in the log
+  if k = K_LDX | k = K_LDW then
+    assert !logged(pri_pos) "device read repeated as a normal load";
   endif;
-  commit(prog(variant, pri_pos), false, false);
+  commit(k, false, false, false);
+
+  -- a WFI in replay needs its wake entry, or an interrupt entry at the
+  -- next index, or nothing would wake it
+  if k = K_WFI then
+    pri_sleep := true;
+    if WFI_ENDS_REPLAY & replay then
+      if !((log[replay_ptr].kind = L_WAKE & log[replay_ptr].idx + 1 = pri_idx)
+           | (log[replay_ptr].kind = L_IRQ & log[replay_ptr].idx = pri_idx)) then
+        replay_difference();
+      endif;
+    endif;
+  endif;
+end;
+
+-- a corrupted primary may run past a WFI and log reads the correct run
+-- would make only after its wake
+rule "corrupted primary skips a WFI"
+  pri_ready() & pri_bad & prog(variant, pri_pos) = K_WFI
+==>
+begin
+  commit(K_ALU, false, false, false);
 end;
 
 rule "primary commits its answered request"
@@ -494,7 +645,7 @@ rule "primary commits its answered request"
 var consumed : boolean;
 begin
   consumed := pri_req = R_DEVLOAD & held_st = H_ANSWERED & replay_hit;
-  commit(prog(variant, pri_pos), false, consumed);
+  commit(prog(variant, pri_pos), false, consumed, held_bad);
   pri_req  := R_NONE;
   pri_rsp  := false;
   held     := R_NONE;
@@ -504,6 +655,27 @@ begin
   undefine held_bad;
   undefine held_chk;
   replay_hit := false;
+end;
+
+rule "primary wakes on live lines"
+  pri_sleep & !pri_halted() & !replay & log_n < LOG_DEPTH
+==>
+begin
+  log[log_n].kind := L_WAKE;
+  log[log_n].idx  := pri_idx - 1;
+  log[log_n].done := true;
+  log_n := log_n + 1;
+  pri_sleep := false;
+end;
+
+rule "primary wakes on a replayed wake entry"
+  pri_sleep & !pri_halted() & replay
+  & log[replay_ptr].kind = L_WAKE & log[replay_ptr].idx + 1 = pri_idx
+==>
+begin
+  replay_ptr := replay_ptr + 1;
+  if replay_ptr = log_n then replay := false; endif;
+  pri_sleep := false;
 end;
 
 rule "primary takes a live interrupt"
@@ -516,7 +688,8 @@ begin
   log[log_n].idx  := pri_idx;
   log[log_n].done := true;
   log_n := log_n + 1;
-  commit(K_ALU, true, false);
+  pri_sleep := false;
+  commit(K_ALU, true, false, false);
 end;
 
 rule "primary takes a replayed interrupt"
@@ -525,7 +698,8 @@ rule "primary takes a replayed interrupt"
 begin
   replay_ptr := replay_ptr + 1;
   if replay_ptr = log_n then replay := false; endif;
-  commit(K_ALU, true, true);
+  pri_sleep := false;
+  commit(K_ALU, true, true, false);
 end;
 
 -- a fault that stays in one epoch, such as a flipped bit in a checker beat
@@ -570,18 +744,24 @@ procedure log_confirm(e : EpochId);
 var freed : 0..LOG_DEPTH;
 begin
   assert !isundefined(boundary[e]) "confirm of an epoch without a boundary";
+  -- In replay a wake entry stays until it is consumed, although its index
+  -- is the WFI's, because the epoch of the WFI can be confirmed while the
+  -- re-executed core still sleeps. A later confirmation frees it.
   freed := 0;
   for i : 0..LOG_DEPTH-1 do
     if i < log_n then
       if log[i].idx < boundary[e] then
-        assert i = freed "log entries freed out of order";
-        assert log[i].done "pending entry freed";
-        freed := freed + 1;
+        if replay & i >= replay_ptr then
+          assert log[i].kind = L_WAKE "unconsumed replay entry freed";
+        else
+          assert i = freed "log entries freed out of order";
+          assert log[i].done "pending entry freed";
+          freed := freed + 1;
+        endif;
       endif;
     endif;
   endfor;
   if replay then
-    assert freed <= replay_ptr "unconsumed replay entry freed";
     replay_ptr := replay_ptr - freed;
   endif;
   for i : 0..LOG_DEPTH-1 do
@@ -641,6 +821,7 @@ end;
 
 rule "checker presents its device request"
   CHECKER_GATES_DEVRD & held = R_DEVLOAD & held_st = H_WAIT & !replay & !held_chk
+  & !is_spec(prog(variant, held_pos))
   & chk_idx = held_idx & !halt_both & has_room(A_RCV)
 ==>
 begin
@@ -700,15 +881,22 @@ begin
   apply := AP_PENDING;
 end;
 
-function devread_in_flight() : boolean;
+-- The apply is accepted only once recovery and replay have ended. Holding
+-- device requests from the write instead deadlocks a pending apply against
+-- a checked read that recovery needs to commit.
+rule "apply accepted"
+  apply = AP_PENDING & rv_state = RV_IDLE
+  & (!APPLY_WAITS_REPLAY | !replay)
+==>
 begin
-  return held = R_DEVLOAD & held_st != H_WAIT & held_st != H_FAULTED;
+  apply := AP_ACCEPTED;
 end;
 
+-- Older device reads are answered and commit before the halt, because a
+-- halted primary could not commit an answered load.
 rule "apply closes the open epoch and halts the primary"
-  apply = AP_PENDING & rv_state = RV_IDLE & sy_state = SY_RUN
-  & (!APPLY_WAITS_REPLAY | !replay)
-  & (!APPLY_FENCES_DEVRD | !devread_in_flight())
+  apply = AP_ACCEPTED & rv_state = RV_IDLE & sy_state = SY_RUN
+  & (!APPLY_HOLDS_DEVRD | !devread_in_flight())
   & (open_cnt = 0 | unconf_n < MAX_CLOSED)
 ==>
 begin
@@ -718,7 +906,8 @@ end;
 
 rule "apply loads the new parameters"
   apply = AP_HALT & rv_state = RV_IDLE & unconf_n = 0 & open_cnt = 0
-  & (!owed() | (APPLY_FENCES_DEVRD & held = R_DEVLOAD & held_st = H_WAIT))
+  & (APPLY_FENCES_DEVRD -> !devread_in_flight())
+  & (!owed() | (held = R_DEVLOAD & held_st = H_WAIT))
   & !merging & ck_n = 0 & chk_idx = pri_idx
   & queue[A_CKPT].count = 0
 ==>
@@ -729,7 +918,7 @@ begin
   -- a held load that left the device region is served as a normal load
   if held = R_DEVLOAD then
     if !is_devload(prog(variant, held_pos)) then
-      assert !dev_read[held_pos] "device read repeated as a normal load";
+      assert !logged(held_pos) "device read repeated as a normal load";
       held_st := H_ANSWERED;
       pri_rsp := true;
     endif;
@@ -748,25 +937,40 @@ begin
   pri_rsp  := true;
 end;
 
+-- every older instruction confirmed, the open epoch closed before the read
+function older_confirmed() : boolean;
+begin
+  return unconf_n = 0 & open_cnt = 0;
+end;
+
+-- A read in the speculative-read window leaves at once. A checked read
+-- waits for confirmation and the checker's matching request. From the
+-- acceptance of an apply until its load, a new request is held here.
 rule "device read issued on AR"
   held = R_DEVLOAD & held_st = H_WAIT & !replay & rv_state != RV_SAFE
-  & (!APPLY_FENCES_DEVRD | apply != AP_HALT)
-  & (held_chk | !CHECKER_GATES_DEVRD)
+  & (APPLY_FENCES_DEVRD -> (apply = AP_NONE | (apply = AP_PENDING & HOLD_FROM_ACCEPTANCE)))
+  & (is_spec(prog(variant, held_pos))
+     | ((held_chk | !CHECKER_GATES_DEVRD) & (older_confirmed() | !CHECKED_WAITS_CONFIRM)))
   & !device_store_pending() & log_n < LOG_DEPTH & rd_n < READS_OUT
 ==>
 begin
-  assert !held_bad "device read issued with a corrupted address";
-  assert !dev_read[held_pos] "device read issued twice";
+  if !is_spec(prog(variant, held_pos)) then
+    assert !held_bad "device read issued with a corrupted address";
+    assert !dev_read[held_pos] "side-effecting device register read twice";
+  endif;
   dev_read[held_pos] := true;
 
-  log[log_n].kind := L_DEV;
-  log[log_n].idx  := held_idx;
-  log[log_n].pos  := held_pos;
-  log[log_n].done := false;
+  log[log_n].kind     := L_DEV;
+  log[log_n].idx      := held_idx;
+  log[log_n].pos      := held_pos;
+  log[log_n].done     := false;
+  log[log_n].addr_bad := held_bad;
+  log[log_n].stale    := device_behind(held_pos);
   log_n := log_n + 1;
 
   rd[rd_n].pos     := held_pos;
   rd[rd_n].dropped := false;
+  rd[rd_n].orphan  := false;
   rd_n := rd_n + 1;
   held_st := H_ISSUED;
 end;
@@ -776,8 +980,9 @@ rule "device read answered on R"
 ==>
 var found : boolean;
 begin
-  -- completes the oldest pending log entry, also after a flush
-  found := false;
+  -- completes the oldest pending log entry, also after a flush, unless a
+  -- replay difference discarded that entry
+  found := rd[0].orphan;
   for i : 0..LOG_DEPTH-1 do
     if !found & i < log_n then
       if log[i].kind = L_DEV & !log[i].done then
@@ -800,6 +1005,8 @@ begin
   rd_n := rd_n - 1;
 end;
 
+-- A load that differs from the next entry ends replay, and is then issued
+-- as in normal operation.
 rule "device load sent to the replay log"
   held = R_DEVLOAD & held_st = H_WAIT & replay & has_room(A_RCV)
 ==>
@@ -807,13 +1014,14 @@ var match : boolean;
 begin
   match := false;
   if log[replay_ptr].kind = L_DEV then
-    match := log[replay_ptr].idx = held_idx & log[replay_ptr].pos = held_pos & !held_bad;
+    match := log[replay_ptr].idx = held_idx & log[replay_ptr].pos = held_pos
+           & !held_bad & !log[replay_ptr].addr_bad;
   endif;
   if match then
     held_st := H_LOG_WAIT;
   else
-    raise_fault(C_REPLAY);
-    held_st := H_FAULTED;
+    replay_difference();
+    if !DIFF_IS_RECOVERED then held_st := H_FAULTED; endif;
   endif;
 end;
 
@@ -821,6 +1029,7 @@ rule "replay log answers the device load"
   held = R_DEVLOAD & held_st = H_LOG_WAIT & log[replay_ptr].done
 ==>
 begin
+  assert !log[replay_ptr].stale "replayed load answered with data the faulty run read";
   replay_ptr := replay_ptr + 1;
   if replay_ptr = log_n then replay := false; endif;
   held_st := H_ANSWERED;
@@ -855,6 +1064,7 @@ begin
   assert !sf[i].bad "store of a corrupted instruction released";
   assert sf[i].pos = released "store released out of order or twice";
   released := next_store(sf[i].pos + 1);
+  if sf[i].device then dev_store[sf[i].pos] := true; endif;
   sf[i].issued := true;
 end;
 
@@ -893,6 +1103,44 @@ begin
   for i : 0..READS_OUT-1 do
     if i < rd_n then rd[i].dropped := true; endif;
   endfor;
+end;
+
+-- ============================================================================
+-- Replay log
+-- ============================================================================
+-- Replay is raised at the flush already, so that no device read can leave
+-- on AR between the flush and the release of the cores.
+procedure log_flush();
+begin
+  undefine boundary;
+  replay_ptr := 0;
+  replay := log_n > 0;
+end;
+
+-- Entries older than the restored index (a wake logged after its WFI's
+-- epoch was confirmed) are freed, not replayed.
+procedure log_free_older(restored : Idx);
+var freed : 0..LOG_DEPTH;
+begin
+  freed := 0;
+  for i : 0..LOG_DEPTH-1 do
+    if i < log_n then
+      if log[i].idx < restored then
+        assert i = freed "older entry behind a younger one";
+        assert log[i].done "pending entry older than the restore point";
+        freed := freed + 1;
+      endif;
+    endif;
+  endfor;
+  for i : 0..LOG_DEPTH-1 do
+    if i + freed < log_n then
+      log[i] := log[i + freed];
+    else
+      undefine log[i];
+    endif;
+  endfor;
+  log_n  := log_n - freed;
+  replay := log_n > 0;
 end;
 
 -- ============================================================================
@@ -951,13 +1199,10 @@ begin
   pri_bad := false;
   pri_req := R_NONE;
   pri_rsp := false;
+  pri_sleep := false;
   chk_idx := gold_idx;
   replay_hit := false;
-  for i : 0..LOG_DEPTH-1 do
-    if i < log_n then
-      assert log[i].idx >= gold_idx "log entry older than the restore point";
-    endif;
-  endfor;
+  if REPLAY_FROM_INDEX then log_free_older(gold_idx); endif;
   ck_state := CK_RUN;
   send(A_RCV, M_RESTORE_DONE, 0, C_MISMATCH, false, false);
 end;
@@ -968,18 +1213,6 @@ rule "checkpoint receives an unexpected message"
 ==>
 begin
   error "checkpoint got an unexpected message";
-end;
-
--- ============================================================================
--- Replay log
--- ============================================================================
--- Replay is raised at the flush already, so that no device read can leave
--- on AR between the flush and the release of the cores.
-procedure log_flush();
-begin
-  undefine boundary;
-  replay_ptr := 0;
-  replay := log_n > 0;
 end;
 
 -- ============================================================================
@@ -1003,7 +1236,7 @@ begin
     rv_state  := RV_HALT;
     halt_both := true;
     hold_conf := true;
-    if apply = AP_HALT then apply := AP_PENDING; endif;
+    if apply = AP_HALT | apply = AP_ACCEPTED then apply := AP_PENDING; endif;
   endif;
 end;
 
@@ -1108,6 +1341,24 @@ cover "log full"
 
 cover "device read dropped by a rollback"
   rd_n > 0 & rd[0].dropped;
+
+cover "replay ended by a difference with entries discarded"
+  !replay & rv_state = RV_RECOVERY & rd_n > 0 & rd[0].orphan;
+
+cover "wake entry replayed at its WFI"
+  replay & pri_sleep & log[replay_ptr].kind = L_WAKE;
+
+cover "speculative read logged by a faulty run"
+  log_n > 0 & log[0].kind = L_DEV & log[0].addr_bad;
+
+cover "stale speculative read logged"
+  log_n > 0 & log[0].kind = L_DEV & log[0].stale;
+
+cover "device request held for an apply"
+  apply = AP_ACCEPTED & held = R_DEVLOAD & held_st = H_WAIT & !replay;
+
+cover "checked read waits for confirmation"
+  held = R_DEVLOAD & held_st = H_WAIT & held_chk & !older_confirmed();
 
 invariant "compare queue within the unconfirmed epochs"
   closed_n <= unconf_n;

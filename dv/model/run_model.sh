@@ -13,6 +13,7 @@ expect=${4:-}
 : "${MODEL_CC:=cc}"
 : "${MODEL_CFLAGS:=-O2 -mcx16}"
 : "${MODEL_TIMEOUT:=300}"
+: "${MODEL_THREADS:=2}"
 
 name=$(basename "$model" .m)
 if [[ -n $switch ]]; then
@@ -30,7 +31,7 @@ if [[ -n $switch ]]; then
 fi
 
 # Generate, compile, run
-"$RUMUR" --deadlock-detection stuck -o "$build/$name.c" "$src"
+"$RUMUR" --threads "$MODEL_THREADS" --deadlock-detection stuck -o "$build/$name.c" "$src"
 $MODEL_CC $MODEL_CFLAGS -o "$build/$name" "$build/$name.c" -lpthread
 start=$(date +%s)
 status=0

@@ -39,21 +39,34 @@ deadlock, or a cover point that is never hit fails the target.
 2.1 Scope
 ---------
 
-The primary runs one of three five-instruction programs. Their
-instructions are register operations, stores, device-region stores,
-actuator stores, device loads, and one load whose address leaves the device
-region when a parameter apply is done. Epochs close after two instructions,
+The primary runs one of four five-instruction programs. Their instructions
+are register operations, stores, device-region stores, actuator stores,
+checked device loads, device loads in the speculative-read window, a WFI, and
+two loads whose address leaves the device region when a parameter apply is
+done (one checked, one in the window). Epochs close after two instructions,
 after two stores, after an actuator store, after an interrupt trap, or at any
 time by age or force when they hold an instruction. Epoch identifiers wrap at
 four. At most three epochs are unconfirmed. The store FIFO and the replay log
 hold two entries each and the delta FIFO holds three slots.
 
+A checked read is issued only when every older instruction is in a
+confirmed epoch and the checker has presented the same request. A read in
+the window is issued at once. Both wait for every older device-class store to
+be written. A WFI puts the primary to sleep until live lines wake it, which
+is logged as a wake entry with the WFI's index, or until an interrupt is
+taken. After a rollback, replay starts at the first entry at or after the
+restored index. The first difference between the re-execution and the log
+ends replay: the differing entry and every younger one are discarded, and
+live interrupts are unmasked. An apply, once accepted, holds new
+device-class requests before AR until the shadows load.
+
 The environment may corrupt the primary's state (every later instruction
 until the restore is wrong), corrupt one beat of the open epoch (only that
-epoch's signature differs), or corrupt the address of a device load. At most
-two faults occur in a run. The retry budget is two rollbacks. One live
-interrupt and, in the program with the region-dependent load, one parameter
-apply may occur.
+epoch's signature differs), corrupt the address of a device load, or send a
+device store to RAM instead (a mis-addressed channel select). A corrupted
+primary may also run past a WFI without sleeping. At most two faults occur
+in a run. The retry budget is two rollbacks. One live interrupt and, in the
+program with the region-dependent loads, one parameter apply may occur.
 
 The model holds these checks:
 
@@ -61,10 +74,14 @@ The model holds these checks:
   confirmed stores leave in program order, and none is lost or written twice.
 * No corrupted epoch is merged into the golden image, and confirms reach the
   checkpoint in epoch order.
-* A device read is issued on AXI at most once for an instruction, never with
-  a corrupted address, and never again as a normal load after an apply.
-* Replayed entries are consumed exactly once, in order. A confirm never frees
-  an entry that the replay has not consumed.
+* A checked read is issued on AXI at most once for an instruction and never
+  with a corrupted address. A read in the window may be issued again.
+* A load answered from the log gets data that was read with every older
+  device store already written, that is, data the correct run would read.
+* A normal load never passes a device entry of its own instruction that the
+  log still holds, so an apply never repeats or skips a logged read.
+* Replayed entries are consumed in order. A confirm frees no entry that the
+  replay has not consumed.
 * At most three epochs are unconfirmed and a delta slot is free for every
   new epoch.
 * A single fault never leads to safe state.
@@ -75,8 +92,12 @@ The model holds these checks:
 Cover points show that the model reaches a replayed load waiting for late
 device data, a second rollback during replay, a replayed interrupt, an apply
 pending during recovery, a store waiting for a slot, a device load waiting on
-an unconfirmed device store, three closed epochs, a full log and a device
-read dropped by a rollback.
+an unconfirmed device store, three closed epochs, a full log, a device read
+dropped by a rollback, a replay ended by a difference while a discarded read
+is still in flight, a wake entry replayed at its WFI, a window read logged
+with a corrupted address, a window read logged before an older device store
+was written, a device request held for an apply, and a checked read waiting
+for confirmation after the checker's request.
 
 2.2 Decisions of the model
 --------------------------
@@ -86,37 +107,61 @@ The model had to fix the following points, which the RTL must follow:
 1. The confirm and the flush are pulses that every unit takes in the same
    cycle. The store FIFO and the log act on a confirm at once, and every unit
    acts on the flush at once. The checkpoint queues confirms, because its
-   merge takes several cycles, and it accepts confirms back to back. Faults, the restore request, the end of the restore
-   and the release travel with any latency.
+   merge takes several cycles, and it accepts confirms back to back. Faults,
+   the restore request, the end of the restore and the release travel with
+   any latency.
 2. The sync controller counts an epoch as unconfirmed from its close until its
    confirm or the flush. A mismatched epoch therefore keeps its place in the
-   count of three, although the signature unit has popped it.
+   count of three, although the signature unit has popped it. A checked read
+   is therefore never issued between a mismatch and the flush.
 3. After a mismatch the signature unit raises no further event, neither a
    confirm nor a fault, until the flush (counterexample E1).
 4. The primary is also halted while the oldest epoch's merge still holds its
    delta slot and the other two slots are in use (counterexample E2).
 5. The replay log raises replay at the flush, when it holds any entry, so that
    no device read can reach AR between the flush and the release of the cores.
+   At the end of the restore it frees the entries older than the restored
+   index and leaves replay if none remains (counterexample E9).
 6. During replay a device load goes to the log without waiting for the
-   checker's request. A corrupted
-   address during replay is then a replay divergence and ends in safe state,
-   also after recovery has ended.
+   checker's request. A load that differs from the next entry, for example
+   by a corrupted address, ends replay and is then issued as in normal
+   operation, where a checked read is compared with the checker's request.
 7. Live interrupts are masked while the replay log is full, because an
    interrupt entry needs a free entry.
-8. An apply halts the primary only when no device read is in flight (issued,
-   or answered and not yet committed), and the memory path issues no device
-   read while the apply halts the primary (counterexample E6).
+8. An apply is accepted only when recovery and replay have ended. From its
+   acceptance until its load the memory path holds every new device-class
+   request before AR (counterexample E6). The apply closes the open epoch and
+   halts the primary only after every device read already issued has been
+   answered and its load has committed (counterexample E7). Holding requests
+   from the write of CTRL.APPLY instead, while recovery still runs, deadlocks
+   (counterexample E13). A held request is classified again after the load.
+9. A wake entry carries the index of its WFI and is consumed just after the
+   re-executed WFI commits. The WFI's epoch can close and be confirmed while
+   the re-executed core still sleeps, so a confirm in replay frees only
+   consumed entries and a later confirm frees the wake entry. With the free
+   taken at the boundary alone, the model freed an unconsumed wake entry.
+10. A difference can discard a pending entry whose read is still in flight
+    from before the rollback. Its data is dropped when R returns and is
+    never written into a younger entry. The discarded pending entries are the
+    youngest pending ones, so their reads are the youngest in flight.
+11. An entry passes unconsumed when the primary commits its index (a device
+    or interrupt entry) or an index after it (a wake entry), and that is a
+    difference.
 
 2.3 Left out
 ------------
 
 The model has no notion of time, so it does not check D, the checker
-margins, the arrival timeout, the watchdog, the checker-ahead check or the
-safe-state bound. Signatures are one flag per epoch. Store data, read and
-write errors, ECC, the retry window, the registers and stall counting are
-left out. A core commits a whole instruction in one step, and the one-cycle
-halt is taken as exact. It is checked by an assertion in the RTL instead.
-Nothing is explored after safe state is entered.
+margins, the arrival timeout, the DEVREQ time-out, the watchdog, the
+checker-ahead check or the safe-state bound. Signatures are one flag per
+epoch. Store data, read and write errors, ECC, the retry window, the
+registers and stall counting are left out. Whether a load lies in the window
+is fixed per instruction, so a change of the window alone is not modelled,
+and the interrupt lines that woke a WFI are one wake event. An interrupt that
+the restored core cannot take is not modelled. A core commits a whole
+instruction in one step, and the one-cycle halt is taken as exact. It is
+checked by an assertion in the RTL instead. Nothing is explored after safe
+state is entered.
 
 3 Load-path model
 =================
@@ -182,7 +227,10 @@ left out.
 =================
 
 Each counterexample below was found by turning one rule off and is kept as a
-test case for the top-level testbench. The following table names the switch
+test case for the top-level testbench. Of the rules of the device-read
+revision, E7 covers review finding DR-11, E9 DR-12, E12 DR-13, and E8 and E11
+DR-14. E10 is the recovery of the first replay difference, and E13 is a
+finding of this model. The following table names the switch
 of each rule and the check that fails without it.
 
 .. table:: Rules and the checks they keep
@@ -196,6 +244,13 @@ of each rule and the check that fails without it.
    E4   ``BLOCK_CONFIRMS``         Confirm is not for the oldest delta slot
    E5   ``CHECKER_GATES_DEVRD``    Device read issued with a corrupted address
    E6   ``APPLY_FENCES_DEVRD``     Device read repeated as a normal load
+   E7   ``APPLY_HOLDS_DEVRD``      Deadlock
+   E8   ``CHECKED_WAITS_CONFIRM``  Side-effecting device register read twice
+   E9   ``REPLAY_FROM_INDEX``      Side-effecting device register read twice
+   E10  ``DIFF_IS_RECOVERED``      A single fault reaches safe state
+   E11  ``STORE_ENDS_REPLAY``      Replayed load answered with data the faulty run read
+   E12  ``WFI_ENDS_REPLAY``        Deadlock
+   E13  ``HOLD_FROM_ACCEPTANCE``   Deadlock
    L1   ``PUSH_AT_COMMIT``         Load data differs from in-order memory
    L2   ``SEARCH_UNTIL_B``         Load data differs from in-order memory
    L3   ``SUPERSEDE_UNDO``         Load data differs from in-order memory
@@ -220,19 +275,40 @@ with the rule in place.
         with the oldest epoch writing many image words. When it      epoch that started during the merge reaches the golden image.
         confirms, the primary writes x1 to x31 at once. Force a
         mismatch in that new epoch and check the restore.
-   E3   Issue a slow device read, force a mismatch before R          The apply waits until the replayed load has consumed its
-        returns, and request an apply that moves the load's          entry. The device sees exactly one read of the address, and no
-        address out of the device region during recovery.            replay fault occurs.
+   E3   Take an interrupt, then issue a read in the speculative-     The apply waits until replay has ended. The log entry is
+        read window while the trap's epoch is unconfirmed. Force a   consumed once, the device sees one read, and no safe state
+        mismatch of that epoch and request an apply that moves the   follows.
+        load's address out of the device region during recovery.
    E4   Corrupt one commit beat of epoch n only, with epoch n+1      Epoch n+1 is not confirmed and none of its stores is
         closed and correct, so that the checker reaches n+1 before   written. Both epochs are re-executed after one rollback.
         the rollback halts it.
    E5   Corrupt the primary's address of a device load.              Fault CAUSE_DEVREQ and one rollback. No read at the corrupted
                                                                      address. The re-executed load reads the device once, at the
                                                                      correct address, with no replay fault.
-   E6   Present a device load, then request an apply that moves      The device sees exactly one read of the address, the log entry
-        its address out of the device region. Let the read be        is consumed once, no replay fault and no safe state.
-        answered while the apply halts the primary, then force a
-        mismatch in the epoch that commits the load.
+   E6   Present a checked device load, then request an apply that    The read is held before AR until the apply has loaded, and
+        moves its address out of the device region while the read    then goes to memory as a normal load. The device sees no
+        waits for AR. Then force a mismatch in the epoch that        read of the address, and no replay difference or safe
+        commits the load.                                            state follows.
+   E7   Issue a device read with slow R, write CTRL.APPLY while it   The load is answered and commits, then the epoch closes
+        is outstanding, with a region change. Repeat with the apply  and the apply loads. The run ends correctly, with no hang
+        written in the cycle of the request, of AR, of R and of the  and no safe state.
+        commit.
+   E8   Store a channel select to a device register with its         No checked read is issued before the store's epoch is
+        address corrupted (the store goes to RAM), then do a checked confirmed. After the rollback the select reaches the device,
+        read of the result register (outside the window).            and the device sees exactly one read of the result.
+   E9   WFI at index w, idle past INTERVAL so that its epoch is      One rollback. The wake entry is freed at the restore, the
+        confirmed, wake without a trap, then a checked read and a    checked read's entry is consumed by the re-executed load,
+        mismatch in the next epoch.                                  and the device sees one read.
+   E10  Corrupt the address of a read in the window, let its epoch   One rollback and one replay difference (REPLAY_DIFFS = 1),
+        mismatch, and corrupt nothing else.                          no fault event from the difference and no safe state.
+   E11  Corrupted select store as in E8, followed by a read in the   The corrected run's device store ends replay. The read is
+        window of the result register.                               issued again and returns the new channel's value.
+   E12  In ``while (!tick) wfi;``, corrupt the tick flag in the      One rollback. The re-executed WFI ends replay, live
+        primary so that it skips the WFI and logs window reads.      interrupts are unmasked, and the core wakes on the live
+                                                                     interrupt.
+   E13  Force a mismatch so that recovery starts, write CTRL.APPLY   The read is issued and commits, recovery ends with the
+        during the restore, and let the first instruction after      next confirm, and the apply then completes. No hang.
+        the restore point be a device-class load with no log entry.
    ==== ============================================================ ============================================================
 
 .. table:: Counterexamples of the load-path model

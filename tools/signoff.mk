@@ -38,16 +38,20 @@ FLOW_ARGS        = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG
 # ============================================================================
 # Layout, unit by unit
 # ============================================================================
+# With make -j2 two units are laid out at once; give each PNR_THREADS=2 to
+# stay within four threads.
 pnr:
 	@test -n "$(PNR_UNITS)" || { echo "pnr: no PNR_UNITS in $(PNR_CONFIG)"; exit 1; }
-	@rc=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || rc=1; \
-	done; \
+	@rc=0; $(MAKE) --no-print-directory -k $(addprefix pnr-unit-,$(PNR_UNITS)) || rc=1; \
 	echo; echo "Layout figures (make pnr):"; \
 	for unit in $(PNR_UNITS); do \
-	  cat $(PNR_DIR)/$$unit/figures.txt 2>/dev/null || echo "bya_$$unit: no figures"; \
+	  cat $(PNR_DIR)/$$unit/figures.txt 2>/dev/null || { echo "bya_$$unit: no figures"; rc=1; }; \
 	done; \
 	exit $$rc
+
+# Pattern targets, so not phony: make skips pattern rules for phony targets
+pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$*
 
 pnr-unit:
 	@test -n "$(PNR_UNIT)" || { echo "pnr-unit: set PNR_UNIT"; exit 1; }

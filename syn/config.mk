@@ -54,5 +54,5 @@ endif
 # Units laid out
 # ----------------------------------------------------------------------------
 # The whole block is about 108,000 cells, so each unit is laid out as its own
-# top with the same settings and constraints.
-PNR_UNITS = sync_ctrl recovery replay_log stagger signature store_fifo state_ckpt
+# top with the same settings and constraints, largest first.
+PNR_UNITS = state_ckpt store_fifo signature stagger recovery replay_log sync_ctrl

@@ -28,7 +28,8 @@ GLS_PKGS        := rtl/bya_pkg.sv rtl/bya_secded_pkg.sv
 GLS_RUN          = poppy sim --top $(1) --seed $(GLS_SEED) -timeout $(SIM_TIMEOUT_TICKS) -nospecify \
                    $(foreach f,$(GLS_CELLS),-v $(f)) -f $(GLS_MODELS)
 
-FLOW_ARGS        = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+# The flow's Makefile is run serially and stops at its first error
+FLOW_ARGS        = -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
                    DESIGN_NAME=bya_$(1) WORK_HOME=$(abspath $(PNR_DIR)/$(1)/flow) \
                    OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_THREADS) \
                    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/syn/bya_$(1).v)

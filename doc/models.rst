@@ -39,11 +39,13 @@ deadlock, or a cover point that is never hit fails the target.
 2.1 Scope
 ---------
 
-The primary runs one of four five-instruction programs. Their instructions
-are register operations, stores, device-region stores, actuator stores,
-checked device loads, device loads in the speculative-read window, a WFI, and
-two loads whose address leaves the device region when a parameter apply is
-done (one checked, one in the window). Epochs close after two instructions,
+The primary runs one of five programs of at most five instructions. Their
+instructions are register operations, stores, device-region stores, actuator
+stores, checked device loads, device loads in the speculative-read window, a
+WFI, and two loads whose address leaves the device region when a parameter
+apply is done (one checked, one in the window). Two programs begin with a
+WFI, followed by a checked read in one and by a read in the window in the
+other. Epochs close after two instructions,
 after two stores, after an actuator store, after an interrupt trap, or at any
 time by age or force when they hold an instruction. Epoch identifiers wrap at
 four. At most three epochs are unconfirmed. The store FIFO and the replay log

@@ -21,7 +21,7 @@ const
   MAX_IRQS      : 1;
   MAX_APPLY     : 1;
   BUDGET        : 2;
-  VARIANTS      : 4;
+  VARIANTS      : 5;
 
   -- Design choices under test; the shipped settings are all true.
   -- Each false setting has a counterexample in the model notes.
@@ -209,11 +209,17 @@ begin
     case 3: return K_DLD;
     else    return K_ALU;
     endswitch;
-  else
+  case 3:
     switch p
     case 0: return K_WFI;
     case 1: return K_DLD;
     case 2: return K_SLD;
+    else    return K_ALU;
+    endswitch;
+  else
+    switch p
+    case 0: return K_WFI;
+    case 1: return K_SLD;
     else    return K_ALU;
     endswitch;
   endswitch;

@@ -44,6 +44,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
+# Hold is repaired to 10 ps above zero, because detailed routing moves hold
+# slack by a few picoseconds after the last repair (the state checkpoint
+# lost 0.6 ps at the fast corner without it).
+export HOLD_SLACK_MARGIN = 10
+
 # The macro is 84 um tall, more than the side of a square core around the
 # replay log's own cells at 45 %, so that unit gets a sparser core.
 ifeq ($(DESIGN_NAME),bya_replay_log)

@@ -18,16 +18,16 @@ off and requires the matching counterexample to come back, so that every
 rule is known to be needed and every check is known to fire.
 
 The following table gives the size of each model as measured by
-``make model`` with two checker threads on an 8-core machine that was
-heavily loaded by other jobs.
+``make model`` with two checker threads, on an 8-core machine shared with
+other jobs. The times are the range over two runs.
 
 .. table:: Model sizes (``make model``)
 
    ================== ============ ============= ==========
    Model              States       Rules fired   Time
    ================== ============ ============= ==========
-   ``bya_epoch``      9,172,695    34,353,737    232 s
-   ``bya_loadpath``   373,677      2,401,764     137 s
+   ``bya_epoch``      10,066,543   36,947,994    84 to 144 s
+   ``bya_loadpath``   373,677      2,401,764     39 to 137 s
    ================== ============ ============= ==========
 
 The time limit of a run is 300 s. A run that reaches it, an error, a

@@ -150,7 +150,19 @@ The model had to fix the following points, which the RTL must follow:
     or interrupt entry) or an index after it (a wake entry), and that is a
     difference.
 
-2.3 Left out
+2.3 Findings
+------------
+
+With every switch on, the revised rules hold in every reachable state. The
+first runs of the revised model found two faults in the rules as first
+written. An apply that held device-class requests from the write of
+CTRL.APPLY deadlocked when it was written during recovery and the first
+instruction after the restore point was a device-class load: the load was
+held, so no epoch could be confirmed and recovery never ended (E13, decision
+8). A confirmation in replay freed a wake entry that the re-executed core had
+not yet consumed (decision 9).
+
+2.4 Left out
 ------------
 
 The model has no notion of time, so it does not check D, the checker

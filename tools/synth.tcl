@@ -1,7 +1,7 @@
 # ============================================================================
 # synth.tcl : gatesyn synthesis of one top with timing reports
 # ============================================================================
-# Usage: gatesyn synth.tcl -top T -f LIST -sdc SDC -out DIR [-lib L]... [...]
+# Usage: gatesyn synth.tcl -top T -f LIST -sdc SDC -out DIR [-lib L]... [-models LIST]... [...]
 
 # ----------------------------------------------------------------------------
 # Arguments
@@ -17,6 +17,9 @@ set dont_use {}
 set boxes    {}
 set focus    {}
 set resets   {}
+set models   {}
+set params   {}
+set stages   ""
 
 foreach {key value} $argv {
   switch -- $key {
@@ -31,6 +34,9 @@ foreach {key value} $argv {
     -blackbox { lappend boxes $value }
     -focus    { lappend focus $value }
     -reset    { lappend resets $value }
+    -models   { lappend models $value }
+    -param    { lappend params $value }
+    -stages   { set stages $value }
     default   { puts stderr "synth.tcl: unknown argument $key"; exit 2 }
   }
 }
@@ -42,24 +48,34 @@ if {[llength $libs] == 0} { puts stderr "synth.tcl: no -lib given"; exit 2 }
 # ----------------------------------------------------------------------------
 # File list
 # ----------------------------------------------------------------------------
-# Only plain paths and +incdir+ are taken, so that a list with other options
-# stops the run instead of being half read.
+# Only plain paths, +incdir+ and nested -f lists are taken, so that a list
+# with other options stops the run instead of being half read. A nested list
+# named by -models holds simulation views of macros, which come from their
+# Liberty here, and is skipped.
 set sources  {}
 set includes {}
-set handle [open $file_list r]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim [regsub {//.*$|#.*$} $line ""]]
-  if {$line eq ""} { continue }
-  if {[regexp {^\+incdir\+(.+)$} $line -> dirs]} {
-    foreach dir [split [string trimright $dirs +] +] { lappend includes $dir }
-  } elseif {[string index $line 0] in {- +}} {
-    puts stderr "synth.tcl: $file_list: option not handled: $line"
-    exit 2
-  } else {
-    lappend sources $line
+
+proc read_file_list {file_list} {
+  global sources includes models
+  set handle [open $file_list r]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  foreach line $lines {
+    set line [string trim [regsub {//.*$|#.*$} $line ""]]
+    if {$line eq ""} { continue }
+    if {[regexp {^\+incdir\+(.+)$} $line -> dirs]} {
+      foreach dir [split [string trimright $dirs +] +] { lappend includes $dir }
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      if {$nested ni $models} { read_file_list $nested }
+    } elseif {[string index $line 0] in {- +}} {
+      puts stderr "synth.tcl: $file_list: option not handled: $line"
+      exit 2
+    } else {
+      lappend sources $line
+    }
   }
 }
-close $handle
+read_file_list $file_list
 
 # ----------------------------------------------------------------------------
 # Libraries and settings
@@ -72,6 +88,7 @@ foreach pattern $dont_use { set_dont_use $pattern }
 set rtl_options [list -top $top]
 foreach dir $includes { lappend rtl_options -include $dir }
 foreach box $boxes { lappend rtl_options -blackbox $box }
+foreach param $params { lappend rtl_options -parameter $param }
 read_rtl {*}$rtl_options {*}$sources
 set_design_rules -same_polarity
 if {[llength $resets] > 0} { set_reset_inputs $resets }
@@ -81,7 +98,12 @@ read_sdc $sdc_file
 # ----------------------------------------------------------------------------
 # Build and reports
 # ----------------------------------------------------------------------------
-synthesize
+# The inner stages guide the equivalence check of the routed netlist
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v

@@ -432,18 +432,19 @@ controller and memory path, in that order.
 -------------------
 
 Parameter writes go to shadow registers. Writing CTRL.APPLY sets STATUS.apply
-pending. From then on every device-class request that has not yet been
-issued on AR, including one already waiting, is held before AR, while a
-device-class read already issued is answered and its load commits. The block
-then closes the open epoch, halts the primary and waits until recovery has
-ended, replay has ended, every epoch is confirmed, nothing but the held
-request is owed to the primary and the checker has seen every input the
-primary saw. A primary that is idle after WFI does not delay the apply. It then loads the shadows into the active
-copies, refills the stagger line for the new D and releases the primary. A
-held request is classified again under the new regions and window, and goes
-on as any new request. An apply written during recovery or replay waits for
-their end. A fault during an apply aborts it, and it restarts once recovery
-has ended. STATUS.apply pending is high until the load.
+pending. An apply written during recovery or replay is accepted only once
+both have ended. From its acceptance on, every device-class request that has
+not yet been issued on AR, including one already waiting, is held before AR,
+while a device-class read already issued is answered and its load commits.
+The block then closes the open epoch, halts the primary and waits until
+every epoch is confirmed, nothing but the held request is owed to the
+primary and the checker has seen every input the primary saw. A primary that
+is idle after WFI does not delay the apply. The block then loads the shadows
+into the active copies, refills the stagger line for the new D and releases
+the primary. A held request is classified again under the new regions and
+window, and goes on as any new request. A fault during an apply aborts it,
+and it restarts once recovery has ended. STATUS.apply pending is high until
+the load.
 
 8 Rollback and escalation
 =========================

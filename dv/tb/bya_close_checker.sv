@@ -246,13 +246,13 @@ module bya_close_checker
       due[TRIG_STORES]    = store && epoch_stores >= EPOCH_STORE_LIMIT;
       due[TRIG_ACTUATOR]  = store && in_region(beat.mem_addr, active_q.act_base, active_q.act_mask);
       due[TRIG_INTERRUPT] = beat.trap && beat.interrupt;
-      due[TRIG_HIGH_WATER] = cycle_i <= store_level_cycle + LEVEL_SLACK;
     end
 
     // Triggers at the last instruction. The cycle of the first commit counts
     // as the first of the INTERVAL cycles, as the first instruction counts
     // toward INTERVAL instructions.
     due[TRIG_AGE] = epoch_count != 0 && cycle_i + 1 >= epoch_first_cycle + interval_cycles();
+    due[TRIG_HIGH_WATER] = epoch_count != 0 && cycle_i <= store_level_cycle + LEVEL_SLACK;
     due[TRIG_STORE_SLOT] = request_open && request_write && cycle_i <= store_full_cycle + LEVEL_SLACK;
     if (request_open && !request_write && !request_issued && device_class(request_addr)) begin
       due[TRIG_DEVICE_STORE] = unconfirmed_device_store();

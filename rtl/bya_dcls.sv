@@ -120,7 +120,6 @@ module bya_dcls
   logic                            log_sync_high_water_q;
   logic                            log_sync_irq_halt_d;
   logic                            log_all_replay_active_q;
-  bya_fault_t                      log_rcv_fault_q;
   logic                            log_rcv_diff_q;
 
   logic                            ckpt_sync_merge_busy_q;
@@ -315,7 +314,6 @@ module bya_dcls
       .log_mem_replay_q_o       (log_mem_replay_q),
       .log_mem_rsp_q_o          (log_mem_rsp_q),
       .log_all_replay_active_q_o(log_all_replay_active_q),
-      .log_rcv_fault_q_o        (log_rcv_fault_q),
       .log_rcv_diff_q_o         (log_rcv_diff_q)
   );
 
@@ -339,7 +337,6 @@ module bya_dcls
       .sig_rcv_fault_q_i         (sig_rcv_fault_q),
       .sync_rcv_fault_q_i        (sync_rcv_fault_q),
       .mem_rcv_fault_q_i         (mem_rcv_fault_q),
-      .log_rcv_fault_q_i         (log_rcv_fault_q),
       .log_rcv_diff_q_i          (log_rcv_diff_q),
       .sig_rcv_confirm_q_i       (sig_all_confirm_q),
       .sync_rcv_oldest_q_i       (sync_rcv_oldest_q),

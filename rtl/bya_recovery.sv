@@ -21,7 +21,6 @@ module bya_recovery
     input  bya_fault_t                        sig_rcv_fault_q_i,
     input  bya_fault_t                        sync_rcv_fault_q_i,
     input  bya_fault_t                        mem_rcv_fault_q_i,
-    input  bya_fault_t                        log_rcv_fault_q_i,
     input  logic                              log_rcv_diff_q_i,
     input  bya_epoch_event_t                  sig_rcv_confirm_q_i,
     input  bya_epoch_info_t                   sync_rcv_oldest_q_i,
@@ -108,7 +107,7 @@ module bya_recovery
   // Every access is served alike, whatever its protection attributes. A replay difference
   // is recovered by the replay log itself, so its fault report is no fault event.
   wire unused_inputs;
-  assign unused_inputs = ^{apb_pprot_i, sig_rcv_confirm_q_i.epoch, log_rcv_fault_q_i};
+  assign unused_inputs = ^{apb_pprot_i, sig_rcv_confirm_q_i.epoch};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -28,7 +28,6 @@ module bya_replay_log
     output logic                           log_mem_replay_q_o,
     output bya_replay_rsp_t                log_mem_rsp_q_o,
     output logic                           log_all_replay_active_q_o,
-    output bya_fault_t                     log_rcv_fault_q_o,
     output logic                           log_rcv_diff_q_o
 );
 
@@ -279,7 +278,6 @@ module bya_replay_log
   // Outputs
   // ==========================================================================
   // A replay difference is recovered, so the log reports no fault
-  assign log_rcv_fault_q_o         = '{valid: 1'b0, cause: CAUSE_NONE, pri_sig: '0, chk_sig: '0};
   assign log_rcv_diff_q_o          = diff_q;
   assign log_sync_high_water_q_o   = high_water_q;
   assign log_mem_full_q_o          = full_q;

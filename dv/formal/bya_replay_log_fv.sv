@@ -60,7 +60,6 @@ module bya_replay_log_fv
   logic                           log_mem_replay_q_o;
   bya_replay_rsp_t                log_mem_rsp_q_o;
   logic                           log_all_replay_active_q_o;
-  bya_fault_t                     log_rcv_fault_q_o;
   logic                           log_rcv_diff_q_o;
   logic               [IDX_W-1:0] pri_idx_q;
 
@@ -87,7 +86,6 @@ module bya_replay_log_fv
       .log_mem_replay_q_o       (log_mem_replay_q_o),
       .log_mem_rsp_q_o          (log_mem_rsp_q_o),
       .log_all_replay_active_q_o(log_all_replay_active_q_o),
-      .log_rcv_fault_q_o        (log_rcv_fault_q_o),
       .log_rcv_diff_q_o         (log_rcv_diff_q_o)
   );
 
@@ -428,10 +426,9 @@ module bya_replay_log_fv
       // a differing request is answered with a miss that ends replay
       assert (!(log_mem_rsp_q_o.valid && core_q == CORE_WAIT_LOG) || log_mem_rsp_q_o.miss == req_differs_q);
       assert (!(log_mem_rsp_q_o.valid && log_mem_rsp_q_o.miss) || !log_mem_replay_q_o);
-      // a difference is reported once per divergence, never as a fault
+      // a difference is reported once per divergence
       assert (!log_rcv_diff_q_o || diff_due_q);
       assert (!(diff_due_q && diff_age_q == 2'd2));
-      assert (!log_rcv_fault_q_o.valid);
       assert (wait_q != BOUND_W'(WAIT_BOUND));
     end
   end

@@ -26,7 +26,6 @@ module bya_replay_log_chk
     input logic                              log_mem_replay_q_o,
     input bya_replay_rsp_t                   log_mem_rsp_q_o,
     input logic                              log_all_replay_active_q_o,
-    input bya_fault_t                        log_rcv_fault_q_o,
     input logic                              log_rcv_diff_q_o,
     input logic               [     PTR_W:0] tail_q,
     input logic               [     PTR_W:0] commit_q,
@@ -196,9 +195,6 @@ module bya_replay_log_chk
   // ==========================================================================
   // Differences
   // ==========================================================================
-  a_no_fault :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !log_rcv_fault_q_o.valid);
-
   a_diff_in_replay :
   assert property (@(posedge clk_i) disable iff (!rst_ni) diff |-> log_all_replay_active_q_o);
 
@@ -260,7 +256,6 @@ bind bya_replay_log bya_replay_log_chk #(
     .log_mem_replay_q_o       (log_mem_replay_q_o),
     .log_mem_rsp_q_o          (log_mem_rsp_q_o),
     .log_all_replay_active_q_o(log_all_replay_active_q_o),
-    .log_rcv_fault_q_o        (log_rcv_fault_q_o),
     .log_rcv_diff_q_o         (log_rcv_diff_q_o),
     .tail_q                   (tail_q),
     .commit_q                 (commit_q),

@@ -58,7 +58,7 @@ module bya_store_fifo_chk
     input logic               [                           1:0]             axi_arburst_o,
     input logic                                                            axi_rvalid_i,
     input logic                                                            axi_rready_o,
-    input logic               [                     DEPTH-1:0][       1:0] entry_state,
+    input logic               [                   2*DEPTH-1:0]             entry_state,
     input logic               [                     DEPTH-1:0][WORD_W-1:0] entry_word,
     input logic               [                     DEPTH-1:0][STRB_W-1:0] entry_live,
     input logic               [                       PTR_W:0]             head_q,
@@ -116,10 +116,10 @@ module bya_store_fifo_chk
   logic [DEPTH-1:0] entry_issued;
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_decode
-    assign entry_valid[i]       = entry_state[i] != ENTRY_FREE;
-    assign entry_unconfirmed[i] = entry_state[i] == ENTRY_UNCONFIRMED;
-    assign entry_confirmed[i]   = entry_state[i] == ENTRY_CONFIRMED;
-    assign entry_issued[i]      = entry_state[i] == ENTRY_ISSUED;
+    assign entry_valid[i]       = entry_state[2*i+:2] != ENTRY_FREE;
+    assign entry_unconfirmed[i] = entry_state[2*i+:2] == ENTRY_UNCONFIRMED;
+    assign entry_confirmed[i]   = entry_state[2*i+:2] == ENTRY_CONFIRMED;
+    assign entry_issued[i]      = entry_state[2*i+:2] == ENTRY_ISSUED;
   end
 
   assign flush      = rcv_mem_ctl_q_i.flush;
@@ -227,7 +227,7 @@ module bya_store_fifo_chk
     logic [PTR_W:0] offset;
     logic           state_ok;
 
-    assign offset = {1'b0, PTR_W'(i) - head_q[PTR_W-1:0]};
+    assign offset = {1'b0, PTR_W'(unsigned'(i)) - head_q[PTR_W-1:0]};
     assign state_ok = (offset < drained) ? entry_issued[i] :
                       (offset < confirmed) ? entry_confirmed[i] :
                       (offset < allocated) ? entry_unconfirmed[i] : !entry_valid[i];
@@ -577,7 +577,7 @@ bind bya_store_fifo bya_store_fifo_chk #(
     .axi_arburst_o          (axi_arburst_o),
     .axi_rvalid_i           (axi_rvalid_i),
     .axi_rready_o           (axi_rready_o),
-    .entry_state            (u_entries.state_q),
+    .entry_state            ((2 * STORE_FIFO_DEPTH)'(u_entries.state_q)),
     .entry_word             (entry_word),
     .entry_live             (entry_live),
     .head_q                 (u_entries.head_q),

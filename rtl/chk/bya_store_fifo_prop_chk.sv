@@ -87,7 +87,7 @@ module bya_store_fifo_prop_chk
       if (w_fire) w_ptr = w_ptr + 1'b1;
 
       if (sig_mem_confirm_q_i.valid) begin
-        for (int i = 0; i < QUEUE; i++) begin
+        for (int unsigned i = 0; i < QUEUE; i++) begin
           if (QIDX_W'(i) < count && next[i].epoch == sig_mem_confirm_q_i.epoch) begin
             next[i].confirmed = 1'b1;
           end
@@ -104,15 +104,15 @@ module bya_store_fifo_prop_chk
       end
 
       if (b_fire && count != '0) begin
-        for (int i = 0; i < QUEUE - 1; i++) next[i] = next[i+1];
+        for (int unsigned i = 0; i < QUEUE - 1; i++) next[i] = next[i+1];
         count  = count - 1'b1;
         aw_ptr = aw_ptr - 1'b1;
         w_ptr  = w_ptr - 1'b1;
       end
 
       if (flush) begin
-        for (int i = QUEUE - 1; i >= 0; i--) begin
-          if (QIDX_W'(i) < count && !next[i].confirmed) count = QIDX_W'(i);
+        for (int unsigned i = QUEUE; i > 0; i--) begin
+          if (QIDX_W'(i - 1) < count && !next[i-1].confirmed) count = QIDX_W'(i - 1);
         end
       end
 
@@ -142,9 +142,9 @@ module bya_store_fifo_prop_chk
   always_comb begin
     fwd_data = '0;
     fwd_mask = '0;
-    for (int i = 0; i < QUEUE; i++) begin
+    for (int unsigned i = 0; i < QUEUE; i++) begin
       if (QIDX_W'(i) < shadow_n_q && shadow_q[i].word == pri_mem_data_req_i.addr[ADDR_W-1:2]) begin
-        for (int b = 0; b < STRB_W; b++) begin
+        for (int unsigned b = 0; b < STRB_W; b++) begin
           if (shadow_q[i].strb[b]) begin
             fwd_data[8*b+:8] = shadow_q[i].data[8*b+:8];
             fwd_mask[8*b+:8] = 8'hFF;

@@ -17,7 +17,7 @@ VERILATOR_COV   ?= verilator_coverage
 COV_BUILD_FLAGS  = $(VL_BUILD_FLAGS) --coverage-line
 COV_RUN_FLAGS    = $(VL_RUN_FLAGS) +verilator+coverage+file+$(COV_DIR)/dat/$(1)/{test}_{seed}.dat
 
-.PHONY: coverage coverage-build
+.PHONY: coverage coverage-build coverage-points
 
 # ============================================================================
 # Build
@@ -76,8 +76,16 @@ coverage: coverage-build
 	rm -rf $(COV_DIR)/annotated; \
 	$(VERILATOR_COV) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  >> $(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; exit 1; }
-	@python3 -c "$$COVERAGE_SUMMARY" $(COV_DIR)/merged.info $(COV_WAIVERS) $(COV_RTL_PREFIX) \
-	  $(COV_SKIP_PREFIX) $(COV_MIN) | tee $(COV_DIR)/summary.txt; exit $${PIPESTATUS[0]}
+	@rc=0; \
+	python3 -c "$$COVERAGE_SUMMARY" $(COV_DIR)/merged.info $(COV_WAIVERS) $(COV_RTL_PREFIX) \
+	  $(COV_SKIP_PREFIX) $(COV_MIN) | tee $(COV_DIR)/summary.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
+	python3 -c "$$COVER_POINT_SUMMARY" $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top \
+	  | tee $(COV_DIR)/cover_points.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
+	exit $$rc
+
+# Cover points of the test plan alone, from the logs of the last run
+coverage-points:
+	@python3 -c "$$COVER_POINT_SUMMARY" $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top
 
 # ----------------------------------------------------------------------------
 # Summary of the lcov data, RTL files only
@@ -176,5 +184,49 @@ print("coverage: %s" % ("FAIL" if problems else "PASS"))
 sys.exit(1 if problems else 0)
 endef
 export COVERAGE_SUMMARY
+
+# ----------------------------------------------------------------------------
+# Sum of the cover point counts of the passing top-level runs
+# ----------------------------------------------------------------------------
+# Every passing run prints each point as "COVER name count" at its end. A
+# passing run without the lines, or a point with no hit, fails.
+define COVER_POINT_SUMMARY
+import os, re, sys
+
+runs, logdir = sys.argv[1:3]
+totals = {}
+problems = []
+passed = 0
+for text in open(runs):
+    match = re.match(r"^cov-top PASS (\S+) seed (\S+)$$", text.strip())
+    if not match:
+        continue
+    passed += 1
+    log = os.path.join(logdir, "%s_%s.log" % match.groups())
+    seen = 0
+    for line in open(log, errors="replace"):
+        point = re.match(r"^COVER (\S+) (\d+)$$", line.strip())
+        if point:
+            seen += 1
+            totals[point.group(1)] = totals.get(point.group(1), 0) + int(point.group(2))
+    if seen == 0:
+        problems.append("%s has no cover point lines" % log)
+if passed == 0:
+    problems.append("no passing top-level run")
+
+width = max([len(name) for name in totals] + [10])
+print("%-*s %10s" % (width, "cover point", "hits"))
+for name in sorted(totals):
+    print("%-*s %10d" % (width, name, totals[name]))
+missed = sorted(name for name in totals if totals[name] == 0)
+for name in missed:
+    problems.append("cover point %s is not hit" % name)
+print("cover points: %d of %d hit over %d passing runs" % (len(totals) - len(missed), len(totals), passed))
+for problem in problems:
+    print("coverage: " + problem)
+print("cover points: %s" % ("FAIL" if problems else "PASS"))
+sys.exit(1 if problems else 0)
+endef
+export COVER_POINT_SUMMARY
 
 .DEFAULT_GOAL := $(COV_SAVED_GOAL)

@@ -9,6 +9,8 @@ MUTANT_TABLE   ?= dv/mutants/mutants.tsv
 MUTANT_WAIVERS := dv/mutants/waivers.txt
 MUTANT_UNITS   ?= stagger signature sync_ctrl store_fifo state_ckpt replay_log recovery
 MUTANT_MAX_WAIVED := 2
+# A list of row ids narrows a run to those rows, for example MUTANT_IDS="M07 M21"
+MUTANT_IDS     ?=
 
 # The simulator runs the mutants; set MUTANT_SIM= to build each with Verilator
 MUTANT_SIM     ?= 1
@@ -17,7 +19,7 @@ MUTANT_SIM_ENV  = $(if $(MUTANT_SIM),MUTANT_SIM_RUN='$(call SIM_RUN,{top},{seed}
 MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' JOBS=$(JOBS) KNOWN=$(KNOWN) \
                   MUTANT_VL_BUILD_FLAGS='$(VL_BUILD_FLAGS)' MUTANT_VL_RUN_FLAGS='$(VL_RUN_FLAGS)'
 
-.PHONY: mutants mutants-report
+.PHONY: mutants mutants-report mutants-locate
 
 # ============================================================================
 # Runs and verdict
@@ -30,6 +32,7 @@ mutants:
 	@rm -rf $(BUILD)/mutants/base_*
 	@ids=$$(awk -F'\t' -v units=" $(MUTANT_UNITS) " '/^M[0-9]+\t/ && index(units, " " $$2 " ") {print $$1}' \
 	  $(MUTANT_TABLE)); \
+	[ -z "$(MUTANT_IDS)" ] || ids=$$(for id in $$ids; do case " $(MUTANT_IDS) " in *" $$id "*) echo $$id ;; esac; done); \
 	[ -n "$$ids" ] || { echo "mutants: no rows for units $(MUTANT_UNITS)"; exit 1; }; \
 	rc=0; \
 	for id in $$ids; do \
@@ -37,6 +40,16 @@ mutants:
 	done; \
 	[ $$rc = 0 ] || { echo "mutants: a run could not finish"; exit 1; }
 	@$(MAKE) --no-print-directory mutants-report
+
+# Where each row's line stands now; moved and vanished lines are listed
+mutants-locate:
+	@test -f $(MUTANT_TABLE) || { echo "mutants: no table $(MUTANT_TABLE)"; exit 1; }
+	@rm -f $(BUILD)/mutants/moves.txt; rc=0; \
+	for id in $$(awk -F'\t' '/^M[0-9]+\t/ {print $$1}' $(MUTANT_TABLE)); do \
+	  dv/mutants/run.sh $$id --locate --table $(MUTANT_TABLE) --build $(BUILD) > /dev/null || rc=1; \
+	done; \
+	if [ -s $(BUILD)/mutants/moves.txt ]; then cat $(BUILD)/mutants/moves.txt; else echo "mutants: every line in place"; fi; \
+	! grep -q -E ' (line gone|ambiguous)' $(BUILD)/mutants/moves.txt 2> /dev/null && exit $$rc
 
 # Verdict over the table as it stands, without running anything
 mutants-report:

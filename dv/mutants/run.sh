@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : apply one mutant to a copy and run its tests
 # ============================================================================
-# Usage: run.sh ID | base BENCH [--table FILE] [--build DIR]
+# Usage: run.sh ID | base BENCH [--table FILE] [--build DIR] [--remove REASON] [--locate]
 set -uo pipefail
 shopt -u patsub_replacement 2> /dev/null || true
 export LC_ALL=C
@@ -18,10 +18,14 @@ if [ "$id" = base ]; then
 fi
 table=dv/mutants/mutants.tsv
 build=build
+remove_reason=""
+locate_only=0
 while [ $# -gt 0 ]; do
   case $1 in
     --table) table=$2; shift 2 ;;
     --build) build=$2; shift 2 ;;
+    --remove) remove_reason=$2; shift 2 ;;
+    --locate) locate_only=1; shift ;;
     *) echo "run.sh: unknown argument $1" >&2; exit 2 ;;
   esac
 done
@@ -98,8 +102,14 @@ run_bench() {
   (cd "$dir" && dv/scripts/run_tests.sh "mutant-$bench" "$list" "$known" logs "$jobs" "$command")
 }
 
+# The top-level list is every top_tests*.list, joined inside the copy
 list_of() {
-  if [ "$1" = top ]; then echo dv/tests/top_tests.list; else echo "dv/unit/$1/tests.list"; fi
+  if [ "$1" = top ]; then
+    cat "$root"/dv/tests/top_tests*.list > "$2/top_tests_all.list"
+    echo top_tests_all.list
+  else
+    echo "dv/unit/$1/tests.list"
+  fi
 }
 
 # ============================================================================
@@ -110,7 +120,7 @@ if [ "$id" = base ]; then
   dir=$build/mutants/base_$bench_arg
   make_copy "$dir"
   build_bench "$dir" "$bench_arg" || { tail -20 "$dir/build.log"; echo "run.sh: base $bench_arg does not build"; exit 1; }
-  run_bench "$dir" "$bench_arg" "$(list_of "$bench_arg")" > "$dir/run.txt"
+  run_bench "$dir" "$bench_arg" "$(list_of "$bench_arg" "$dir")" > "$dir/run.txt"
   grep -E "^mutant-$bench_arg FAIL " "$dir/run.txt" | awk '{print $3 " " $5}' > "$dir/failed.txt"
   echo "run.sh: baseline $(tail -1 "$dir/run.txt")"
   rm -rf "$dir/obj"
@@ -126,9 +136,10 @@ row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 IFS=$'\t' read -r _ unit _ file line old new test _ <<< "$row"
 
 # Record a result, or move the row to removed.tsv when it does not build or
-# its line is gone
+# when it is removed by hand
 set_result() {
   local result=$1 caught=$2 tmp
+  [ $locate_only = 0 ] || return 0
   tmp=$(mktemp)
   awk -F'\t' -v OFS='\t' -v id="$id" -v r="$result" -v t="$caught" \
     '$1 == id {$8 = t; $9 = r} {print}' "$table" > "$tmp" && cat "$tmp" > "$table"
@@ -145,15 +156,61 @@ remove_row() {
   rm -f "$tmp"
 }
 
-# Find the line: at its number, else the one match nearest to it
-[ -f "$file" ] || { remove_row "file gone"; echo "$id gone: $file"; exit 0; }
-at=$(awk -v old="$old" -v n="$line" '
-  { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
-  text == old { d = FNR - n; if (d < 0) d = -d; if (best == "" || d < dist) { best = FNR; dist = d } }
-  END { print best }' "$file")
-if [ -z "$at" ]; then
-  remove_row "line gone"
-  echo "$id gone: $file:$line no longer holds the line"
+# A row leaves the table only by hand, with the reason
+if [ -n "$remove_reason" ]; then
+  remove_row "$remove_reason"
+  echo "$id removed: $remove_reason"
+  exit 0
+fi
+
+# ----------------------------------------------------------------------------
+# Find the line by its old text
+# ----------------------------------------------------------------------------
+# The RTL changes between runs, so the line number is only a hint. A text
+# found once is taken wherever it now stands. A text found several times is
+# taken at the same occurrence as in the file the row was drawn from, which
+# git still holds. A text that is gone is reported and the row stays until
+# it is removed with --remove.
+moves=$build/mutants/moves.txt
+mkdir -p "$build/mutants"
+occurrences() {
+  awk -v old="$old" '{ text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) } text == old { print FNR }'
+}
+[ -f "$file" ] || { set_result line-gone ""; echo "$id line gone: $file is missing" | tee -a "$moves"; exit 0; }
+mapfile -t found < <(occurrences < "$file")
+if [ ${#found[@]} -eq 0 ]; then
+  set_result line-gone ""
+  echo "$id line gone: $file no longer holds '$old'" | tee -a "$moves"
+  exit 0
+elif [ ${#found[@]} -eq 1 ]; then
+  at=${found[0]}
+else
+  # Occurrence in the version of the file at the commit that added the row
+  drawn_at=""
+  if git -C "$root" rev-parse --git-dir > /dev/null 2>&1; then
+    for commit in $(git -C "$root" log --reverse --format=%H -- "${table#"$root"/}"); do
+      if git -C "$root" show "$commit:${table#"$root"/}" 2> /dev/null | grep -q "^$id"$'\t'; then
+        drawn_at=$commit
+        break
+      fi
+    done
+  fi
+  nth=""
+  if [ -n "$drawn_at" ]; then
+    nth=$(git -C "$root" show "$drawn_at:$file" 2> /dev/null | occurrences | grep -n -x "$line" | cut -d: -f1)
+  fi
+  if [ -z "$nth" ] || [ "$nth" -gt ${#found[@]} ]; then
+    set_result line-ambiguous ""
+    echo "$id ambiguous: '$old' stands ${#found[@]} times in $file" | tee -a "$moves"
+    exit 0
+  fi
+  at=${found[$((nth - 1))]}
+fi
+if [ "$at" != "$line" ]; then
+  echo "$id moved: $file:$line is now line $at" | tee -a "$moves"
+fi
+if [ $locate_only = 1 ]; then
+  echo "$id at $file:$at"
   exit 0
 fi
 
@@ -190,7 +247,7 @@ if [ -n "$test" ]; then
   printf '%s %s\n' "${rest%%:*}" "${rest#*:}" > "$dir/tests.list"
   list=tests.list
 else
-  list=$(list_of "$bench")
+  list=$(list_of "$bench" "$dir")
 fi
 run_bench "$dir" "$bench" "$list" > "$dir/run.txt"
 rm -rf "$dir/obj"
@@ -198,11 +255,17 @@ rm -rf "$dir/obj"
 # Verdict: a failed test kills, a wall-clock time-out decides nothing
 caught=""
 timed_out=0
+crashed=0
 while read -r _ verdict name _ seed rest; do
   [ "$verdict" = FAIL ] || continue
   grep -q -x "$name $seed" "$base" && continue
   if [[ $rest == "(rc 124,"* ]]; then
     timed_out=1
+    continue
+  fi
+  # Only a self-check, an assertion or the cycle watchdog kills; a crash does not
+  if ! grep -q -E '^TEST FAILED|^ERROR|[Aa]ssertion|\$error' "$dir/logs/${name}_${seed}.log"; then
+    crashed=1
     continue
   fi
   caught="$bench:$name:$seed"
@@ -216,6 +279,9 @@ fi
 if [ -n "$caught" ]; then
   set_result killed "$caught"
   echo "$id killed by $caught"
+elif [ $crashed = 1 ]; then
+  set_result crashed "$test"
+  echo "$id crashed (no self-check failed; neither kill nor pass), see $dir/logs"
 elif [ $timed_out = 1 ]; then
   set_result timeout "$test"
   echo "$id timeout (wall clock; neither kill nor pass)"

@@ -8,4 +8,6 @@ dv/tb/bya_seq_core.sv
 dv/tb/bya_axi_mem_model.sv
 dv/tb/bya_ref_model.sv
 dv/tb/bya_tb_assert.sv
+dv/tb/bya_sig_monitor.sv
+dv/tb/bya_cover.sv
 dv/tb/bya_tb.sv

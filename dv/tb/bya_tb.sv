@@ -338,6 +338,18 @@ module bya_tb;
       .safe_state_i   (safe_state)
   );
 
+  bya_sig_monitor u_sig_monitor (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .pri_commit_i     (pri_commit),
+      .chk_commit_i     (chk_commit),
+      .close_i          (u_dut.sig_all_close_q),
+      .flush_i          (u_dut.rcv_all_ctl_q.flush),
+      .compare_i        (u_dut.sig_sync_chk_close_q.valid),
+      .compare_pri_sig_i(u_dut.u_signature.compare_pri_sig_s2),
+      .compare_chk_sig_i(u_dut.u_signature.compare_chk_sig_s2)
+  );
+
   // ==========================================================================
   // Test state
   // ==========================================================================
@@ -359,6 +371,7 @@ module bya_tb;
 
   function automatic int total_errors();
     return tb_errors + apb_driver.error_count + u_assert.error_count + u_ref.error_count + u_mem.error_count +
+        u_sig_monitor.error_count +
         core_errors();
   endfunction
 

@@ -3,8 +3,89 @@
 // ============================================================================
 
   // ==========================================================================
+  // Longest interval
+  // ==========================================================================
+  // Stores close most epochs here; the last one closes on its age after the
+  // full interval.
+  task test_long_interval(int unsigned delay);
+    seq_op_t ops[$];
+    configure(delay, 65536);
+    random_data_init(16);
+    random_program(ops, 400, 1'b0, 1'b0);
+    start_program(ops, 1'b0);
+    wait_quiet(100_000);
+    check_end();
+  endtask
+
+  // ==========================================================================
+  // Write-back of a corrected image word
+  // ==========================================================================
+  // One stored image word is upset before the run, as a particle strike would
+  // do. The first restore corrects it and writes it back, so the second
+  // restore reads a clean word and ECC_CORRECTED counts it once.
+  task test_ckpt_upset_writeback();
+    seq_op_t ops[$];
+    logic [31:0] value;
+    localparam int unsigned WORD = 40;
+    configure(8, 64);
+    alu_program(ops, 400);
+    // The checker's rule that only a merge or a write-back changes the image
+    // is off for the cycle of the upset.
+    $assertoff(0, u_dut.u_state_ckpt.u_state_ckpt_chk);
+    @(negedge clk);
+    u_dut.u_state_ckpt.image_code_q[WORD][3] <= ~u_dut.u_state_ckpt.image_code_q[WORD][3];
+    repeat (2) @(negedge clk);
+    $asserton(0, u_dut.u_state_ckpt.u_state_ckpt_chk);
+    u_seq_chk.corrupt_commit(100, 32'h0000_0001);
+    u_seq_chk.corrupt_commit(300, 32'h0000_0001);
+    start_program(ops, 1'b0);
+    wait_quiet(40_000);
+    check_end(2, 1'b1);
+    apb_read(REG_ECC_CORRECTED, value);
+    if (value != 32'd1) begin
+      tb_error($sformatf("ECC_CORRECTED %0d after two restores of one upset word, expected 1", value));
+    end
+    if (u_seq_pri.image_word(WORD) != 32'd0 || u_seq_chk.image_word(WORD) != 32'd0) begin
+      tb_error("restored word differs from its reset value");
+    end
+  endtask
+
+  // ==========================================================================
+  // External interrupt replayed after a rollback
+  // ==========================================================================
+  // The checker fails after the primary took an external interrupt, so the
+  // replay must present line 2 again at the same instruction, and the replay
+  // ends without a difference.
+  task test_rb_irq_external();
+    seq_op_t ops[$];
+    longint fault_cycle;
+    configure(32, 256);
+    ops.push_back(op_irq_enable());
+    alu_program(ops, 300);
+    u_seq_chk.corrupt_commit(100, 32'h0000_0010);
+    start_program(ops, 1'b0);
+    while (pri_retired() < 102) @(posedge clk);
+    raise_irq(3'b100);
+    wait_quiet(40_000);
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_MISMATCH, fault_cycle);
+    if (u_ref.interrupts < 2) begin
+      tb_error($sformatf("interrupt entries %0d, expected the first run and the replay", u_ref.interrupts));
+    end
+    apb_expect(REG_REPLAY_DIFFS, 32'd0, "REPLAY_DIFFS");
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run_test_closure(string name, output bit found);
-    found = 1'b0;
+    found = 1'b1;
+    case (name)
+      "long_interval_d1":      test_long_interval(1);
+      "long_interval_d8":      test_long_interval(8);
+      "long_interval_d32":     test_long_interval(32);
+      "ckpt_upset_writeback":  test_ckpt_upset_writeback();
+      "rb_irq_external":       test_rb_irq_external();
+      default:                 found = 1'b0;
+    endcase
   endtask

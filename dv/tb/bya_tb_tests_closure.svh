@@ -76,6 +76,72 @@
   endtask
 
   // ==========================================================================
+  // Exact epoch count
+  // ==========================================================================
+  // A one-beat ALU stream commits once a cycle, so every epoch closes on its
+  // instruction count and the reference model's count of closes is exact.
+  task test_epoch_count(int unsigned delay, int unsigned interval);
+    seq_op_t ops[$];
+    logic [31:0] value;
+    configure(delay, interval);
+    alu_program(ops, 10 * interval);
+    start_program(ops, 1'b0);
+    wait_quiet(20_000);
+    check_end();
+    apb_read(REG_CONFIRMED_EPOCHS, value);
+    if (value != u_ref.predicted_closes) begin
+      tb_error($sformatf("CONFIRMED_EPOCHS %0d, the model closes %0d epochs", value, u_ref.predicted_closes));
+    end
+  endtask
+
+  // ==========================================================================
+  // Mismatches in back-to-back epochs
+  // ==========================================================================
+  // Each actuator store closes its own epoch, so the checker fails two epochs
+  // one instruction apart. Only the first is a fault event, and the second
+  // must neither confirm nor count as a fault during recovery.
+  task test_rb_mismatch_burst();
+    seq_op_t ops[$];
+    longint fault_cycle;
+    configure(8, 16);
+    alu_program(ops, 40);
+    for (int i = 0; i < 6; i++) begin
+      ops.push_back(op_store(ACTUATOR_BASE + 32'(4 * i), 32'h5A00_0000 + 32'(i), 4'hF, 1 + i));
+    end
+    alu_program(ops, 60);
+    u_seq_chk.corrupt_commit(41, 32'h0000_0100);
+    u_seq_chk.corrupt_commit(42, 32'h0000_0100);
+    start_program(ops, 1'b0);
+    wait_quiet(40_000);
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_MISMATCH, fault_cycle);
+  endtask
+
+  // ==========================================================================
+  // Corrected word followed by merges
+  // ==========================================================================
+  // A single-bit error is corrected in the first restore. The program then
+  // writes every register again before a second rollback, which must restore
+  // the newer values.
+  task test_rb_ecc_then_merge(int unsigned word);
+    seq_op_t ops[$];
+    configure(8, 64);
+    alu_program(ops, 400);
+    apb_write(REG_ECC_INJECT, 32'h8000_0000 | (32'(5) << 8) | 32'(word));
+    u_seq_chk.corrupt_commit(100, 32'h0000_0001);
+    u_seq_chk.corrupt_commit(330, 32'h0000_0001);
+    start_program(ops, 1'b0);
+    wait_quiet(40_000);
+    check_end(2, 1'b1);
+    apb_expect(REG_ECC_CORRECTED, 32'd1, "ECC_CORRECTED");
+    for (int i = 0; i < 32; i++) begin
+      if (u_seq_pri.image_word(i) != u_seq_chk.image_word(i)) begin
+        tb_error($sformatf("image word %0d differs between the cores at the end", i));
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run_test_closure(string name, output bit found);
@@ -86,6 +152,12 @@
       "long_interval_d32":     test_long_interval(32);
       "ckpt_upset_writeback":  test_ckpt_upset_writeback();
       "rb_irq_external":       test_rb_irq_external();
+      "epoch_count_d8_i16":    test_epoch_count(8, 16);
+      "epoch_count_d1_i64":    test_epoch_count(1, 64);
+      "rb_mismatch_burst":     test_rb_mismatch_burst();
+      "rb_ecc_then_merge_w0":  test_rb_ecc_then_merge(0);
+      "rb_ecc_then_merge_w83": test_rb_ecc_then_merge(83);
+      "rb_ecc_then_merge_w10": test_rb_ecc_then_merge(10);
       default:                 found = 1'b0;
     endcase
   endtask

@@ -41,7 +41,7 @@ coverage-build:
 # Only runs that passed count. A missing test list or an empty merge fails.
 # The runners' totals are printed behind a prefix, so that the totals of CI
 # count every test once.
-coverage: coverage-build
+coverage: coverage-build $(TOP_TESTS)
 	@rm -rf $(COV_DIR)/dat $(COV_DIR)/runs $(COV_DIR)/logs && mkdir -p $(COV_DIR)/dat $(COV_DIR)/runs
 	@rc=0; \
 	for unit in $(UNITS); do \

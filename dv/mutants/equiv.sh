@@ -27,7 +27,7 @@ case $table in /*) ;; *) table=$root/$table ;; esac
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "$row" ] || { echo "equiv.sh: no row $id in $table" >&2; exit 1; }
-IFS=$'\t' read -r _ _ _ file _ _ new _ _ <<< "$row"
+IFS=$'\x1f' read -r _ _ _ file _ _ new _ _ <<< "${row//$'\t'/$'\x1f'}"
 
 # ----------------------------------------------------------------------------
 # Mutated copy of the one file

@@ -62,10 +62,11 @@ mutants-report:
 	    result = $$9; \
 	    if (result == "survived" && ($$1 in waived)) { result = "waived"; nwaived++ } \
 	    count[result]++; rows++; \
-	    if (result != "killed" && result != "waived") { print "mutants: " $$1 " " $$2 " " $$4 ":" $$5 " " (result == "" ? "not run" : result); bad = 1 } } \
+	    if (result != "killed" && result != "waived" && result != "equivalent") { print "mutants: " $$1 " " $$2 " " $$4 ":" $$5 " " (result == "" ? "not run" : result); bad = 1 } } \
 	  END { \
-	    printf "mutants: %d killed, %d survived, %d waived, %d timeout\n", \
-	      count["killed"], count["survived"], count["waived"], count["timeout"]; \
+	    printf "mutants: %d killed, %d equivalent, %d survived, %d waived, %d timeout, %d other\n", \
+	      count["killed"], count["equivalent"], count["survived"], count["waived"], count["timeout"], \
+	      rows - count["killed"] - count["equivalent"] - count["survived"] - count["waived"] - count["timeout"]; \
 	    if (nwaived > max) { print "mutants: more than " max " waived"; bad = 1 } \
 	    if (rows == 0) { print "mutants: no rows left to judge"; bad = 1 } \
 	    exit bad }' table=$(MUTANT_TABLE) $(wildcard $(MUTANT_WAIVERS)) $(MUTANT_TABLE)

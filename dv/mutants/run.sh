@@ -133,7 +133,8 @@ fi
 [ -f "$table" ] || { echo "run.sh: no table $table" >&2; exit 1; }
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "$row" ] || { echo "run.sh: no row $id in $table" >&2; exit 1; }
-IFS=$'\t' read -r _ unit _ file line old new test _ <<< "$row"
+# Tabs are whitespace to read, so empty columns are split on a unit separator
+IFS=$'\x1f' read -r _ unit _ file line old new test _ <<< "${row//$'\t'/$'\x1f'}"
 
 # Record a result, or move the row to removed.tsv when it does not build or
 # when it is removed by hand
@@ -211,6 +212,15 @@ if [ "$at" != "$line" ]; then
 fi
 if [ $locate_only = 1 ]; then
   echo "$id at $file:$at"
+  exit 0
+fi
+
+# A row proved equivalent is proved again on the current RTL
+if [[ $test == equiv:* ]]; then
+  if "$root/dv/mutants/equiv.sh" "$id" --table "$table" --build "$build" --record; then
+    exit 0
+  fi
+  set_result not-equivalent "$test"
   exit 0
 fi
 

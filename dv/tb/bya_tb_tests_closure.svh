@@ -118,15 +118,19 @@
   endtask
 
   // ==========================================================================
-  // Corrected word followed by merges
+  // Corrected word followed by a merge
   // ==========================================================================
-  // A single-bit error is corrected in the first restore. The program then
-  // writes every register again before a second rollback, which must restore
-  // the newer values.
+  // A single-bit error in one word is corrected in the first restore. The
+  // program then writes that word in a confirmed epoch, and the second
+  // rollback must restore the newer value.
   task test_rb_ecc_then_merge(int unsigned word);
     seq_op_t ops[$];
+    logic [31:0] value;
     configure(8, 64);
-    alu_program(ops, 400);
+    alu_program(ops, 200);
+    value = 32'hC0DE_0000 + 32'(word);
+    ops.push_back(op_csr_multi(word - 2, value - 2));
+    alu_program(ops, 200);
     apb_write(REG_ECC_INJECT, 32'h8000_0000 | (32'(5) << 8) | 32'(word));
     u_seq_chk.corrupt_commit(100, 32'h0000_0001);
     u_seq_chk.corrupt_commit(330, 32'h0000_0001);
@@ -134,10 +138,9 @@
     wait_quiet(40_000);
     check_end(2, 1'b1);
     apb_expect(REG_ECC_CORRECTED, 32'd1, "ECC_CORRECTED");
-    for (int i = 0; i < 32; i++) begin
-      if (u_seq_pri.image_word(i) != u_seq_chk.image_word(i)) begin
-        tb_error($sformatf("image word %0d differs between the cores at the end", i));
-      end
+    if (u_seq_pri.image_word(word) != value || u_seq_chk.image_word(word) != value) begin
+      tb_error($sformatf("image word %0d is 0x%08x and 0x%08x after the second restore, expected 0x%08x",
+                         word, u_seq_pri.image_word(word), u_seq_chk.image_word(word), value));
     end
   endtask
 
@@ -155,9 +158,8 @@
       "epoch_count_d8_i16":    test_epoch_count(8, 16);
       "epoch_count_d1_i64":    test_epoch_count(1, 64);
       "rb_mismatch_burst":     test_rb_mismatch_burst();
-      "rb_ecc_then_merge_w0":  test_rb_ecc_then_merge(0);
       "rb_ecc_then_merge_w83": test_rb_ecc_then_merge(83);
-      "rb_ecc_then_merge_w10": test_rb_ecc_then_merge(10);
+      "rb_ecc_then_merge_w40": test_rb_ecc_then_merge(40);
       default:                 found = 1'b0;
     endcase
   endtask

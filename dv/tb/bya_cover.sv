@@ -231,17 +231,23 @@ module bya_cover
   // ==========================================================================
   // Rollback of a forwarded store: a load took bytes from the store FIFO
   // since every epoch was last confirmed, and the flush drops stores.
-  logic                                  forwarded_q;
-  logic                                  flush_q;
+  logic                               forwarded_q;
+  logic                               forwarded_at_flush_q;
+  logic                               flush_q;
   logic [$bits(mem_status.count)-1:0] count_before_flush_q;
+  logic [$bits(mem_status.count)-1:0] count_at_flush_q;
+  int unsigned                        settle_q;
   int unsigned                           pri_irq_entries;
   int unsigned                           chk_irq_entries;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forwarded_q          <= 1'b0;
+      forwarded_at_flush_q <= 1'b0;
       flush_q              <= 1'b0;
       count_before_flush_q <= '0;
+      count_at_flush_q     <= '0;
+      settle_q             <= 0;
       pri_irq_entries      <= 0;
       chk_irq_entries      <= 0;
     end else begin
@@ -249,9 +255,17 @@ module bya_cover
       if (!control.flush) count_before_flush_q <= mem_status.count;
       if (forward_i) forwarded_q <= 1'b1;
       else if (unconfirmed == '0) forwarded_q <= 1'b0;
-      if (flush_q && !control.flush && forwarded_q) begin
-        if (mem_status.count < count_before_flush_q) hit("corner_rollback_forwarded_store");
-        forwarded_q <= 1'b0;
+      // The store count is registered, so it is read a few cycles after the flush
+      if (control.flush && !flush_q) begin
+        forwarded_at_flush_q <= forwarded_q;
+        count_at_flush_q     <= count_before_flush_q;
+        forwarded_q          <= 1'b0;
+        settle_q             <= 4;
+      end else if (settle_q != 0) begin
+        settle_q <= settle_q - 1;
+        if (settle_q == 1 && forwarded_at_flush_q && mem_status.count < count_at_flush_q) begin
+          hit("corner_rollback_forwarded_store");
+        end
       end
 
       // Interrupt entries the primary has made and the checker not yet

@@ -145,6 +145,46 @@
   endtask
 
   // ==========================================================================
+  // Replay log high-water mark
+  // ==========================================================================
+  // Device reads with nothing else to close the epoch fill the log up to
+  // its high-water mark of 192 entries, which must close the epoch.
+  task test_log_high_water();
+    seq_op_t ops[$];
+    configure(8, 65536);
+    for (int i = 0; i < 230; i++) ops.push_back(op_load(1 + i % 30, SENSOR_BASE + 32'(4 * (i % 4))));
+    alu_program(ops, 20);
+    start_program(ops, 1'b0);
+    wait_quiet(150_000);
+    check_end();
+    if (u_ref.device_reads.size() != 230) begin
+      tb_error($sformatf("%0d device reads on AXI, expected 230", u_ref.device_reads.size()));
+    end
+  endtask
+
+  // ==========================================================================
+  // Store waiting for a slot in an open epoch
+  // ==========================================================================
+  // Writes drain slowly, so the FIFO fills with confirmed stores. A store
+  // that then finds no slot behind a few ALU instructions must close the
+  // open epoch, so that the checker can confirm it.
+  task test_store_wait_close();
+    seq_op_t ops[$];
+    configure(8, 256);
+    u_mem.write_latency_min = 60;
+    u_mem.write_latency_max = 90;
+    u_mem.ready_percent     = 40;
+    for (int i = 0; i < 200; i++) begin
+      ops.push_back(op_store(DATA_BASE + 32'(4 * (i % 64)), 32'h7700_0000 + i, 4'hF));
+      if (i % 5 == 4) alu_program(ops, 3);
+    end
+    start_program(ops, 1'b0);
+    wait_quiet(120_000);
+    check_end();
+    if (store_wait_max < 16 && held_cycles == 0) tb_error("no store ever waited for a FIFO slot");
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run_test_closure(string name, output bit found);
@@ -160,6 +200,8 @@
       "rb_mismatch_burst":     test_rb_mismatch_burst();
       "rb_ecc_then_merge_w83": test_rb_ecc_then_merge(83);
       "rb_ecc_then_merge_w40": test_rb_ecc_then_merge(40);
+      "log_high_water":        test_log_high_water();
+      "store_wait_close":      test_store_wait_close();
       default:                 found = 1'b0;
     endcase
   endtask

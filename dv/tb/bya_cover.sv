@@ -10,45 +10,45 @@
 module bya_cover
   import bya_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input bya_cfg_t              cfg_i,
-    input bya_rollback_t         control_i,
-    input bya_fault_t            fault_i,
-    input bya_mem_status_t       mem_status_i,
-    input logic            [1:0] unconfirmed_i,
-    input logic                  close_i,
-    input logic                  confirm_i,
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input bya_cfg_t                          cfg_i,
+    input bya_rollback_t                     control_i,
+    input bya_fault_t                        fault_i,
+    input bya_mem_status_t                   mem_status_i,
+    input logic             [           1:0] unconfirmed_i,
+    input logic                              close_i,
+    input logic                              confirm_i,
     // Close triggers inside the sync controller
-    input logic                  beat_last_i,
-    input logic                  count_hit_i,
-    input logic                  store_hit_i,
-    input logic                  beat_store_i,
-    input logic                  beat_actuator_i,
-    input logic                  beat_irq_entry_i,
-    input logic                  age_due_i,
-    input logic                  open_busy_i,
-    input logic                  apply_force_i,
+    input logic                              beat_last_i,
+    input logic                              count_hit_i,
+    input logic                              store_hit_i,
+    input logic                              beat_store_i,
+    input logic                              beat_actuator_i,
+    input logic                              beat_irq_entry_i,
+    input logic                              age_due_i,
+    input logic                              open_busy_i,
+    input logic                              apply_force_i,
     // Queues, forwarding, restore and replay
-    input logic                  forward_i,
-    input logic                  log_full_i,
-    input logic                  log_high_water_i,
-    input logic                  log_diff_i,
-    input logic                  ecc_event_i,
-    input logic                  restore_active_i,
-    input bya_commit_beat_t      pri_commit_i,
-    input bya_commit_beat_t      chk_commit_i,
+    input logic                              forward_i,
+    input logic                              log_full_i,
+    input logic                              log_high_water_i,
+    input logic                              log_diff_i,
+    input logic                              ecc_event_i,
+    input logic                              restore_active_i,
+    input bya_commit_beat_t                  pri_commit_i,
+    input bya_commit_beat_t                  chk_commit_i,
     // AXI read address and APB
-    input logic                  arvalid_i,
-    input logic                  arready_i,
-    input logic     [ADDR_W-1:0] araddr_i,
-    input logic            [2:0] arprot_i,
-    input logic                  psel_i,
-    input logic                  penable_i,
-    input logic                  pwrite_i,
-    input logic [APB_ADDR_W-1:0] paddr_i,
-    input logic                  pready_i,
-    input logic                  pslverr_i
+    input logic                              arvalid_i,
+    input logic                              arready_i,
+    input logic             [    ADDR_W-1:0] araddr_i,
+    input logic             [           2:0] arprot_i,
+    input logic                              psel_i,
+    input logic                              penable_i,
+    input logic                              pwrite_i,
+    input logic             [APB_ADDR_W-1:0] paddr_i,
+    input logic                              pready_i,
+    input logic                              pslverr_i
 );
 
   localparam int unsigned DELAYS[3] = '{1, 8, 32};
@@ -83,17 +83,40 @@ module bya_cover
 
   initial begin
     points = '{
-        "corner_mismatch_later_epoch", "corner_rollback_forwarded_store", "corner_ecc_mid_restore",
-        "corner_irq_in_stagger", "corner_fifo_full_i16_d32",
-        "close_count", "close_age", "close_store_count", "close_actuator", "close_irq_entry",
-        "close_high_water_fifo", "close_high_water_log", "close_forced_store_wait",
-        "close_forced_devload_unconfirmed", "close_forced_devload_log", "close_forced_checked_read",
-        "close_forced_apply", "close_forced_rollback",
-        "fault_mismatch", "fault_timeout", "fault_watchdog", "fault_checker_ahead", "fault_devreq",
-        "fault_ecc", "fault_budget",
-        "store_fifo_full", "replay_log_full", "replay_log_high_water",
-        "rollback_later_0", "rollback_later_1", "rollback_later_2",
-        "read_speculative", "read_checked", "replay_difference"
+        "corner_mismatch_later_epoch",
+        "corner_rollback_forwarded_store",
+        "corner_ecc_mid_restore",
+        "corner_irq_in_stagger",
+        "corner_fifo_full_i16_d32",
+        "close_count",
+        "close_age",
+        "close_store_count",
+        "close_actuator",
+        "close_irq_entry",
+        "close_high_water_fifo",
+        "close_high_water_log",
+        "close_forced_store_wait",
+        "close_forced_devload_unconfirmed",
+        "close_forced_devload_log",
+        "close_forced_checked_read",
+        "close_forced_apply",
+        "close_forced_rollback",
+        "fault_mismatch",
+        "fault_timeout",
+        "fault_watchdog",
+        "fault_checker_ahead",
+        "fault_devreq",
+        "fault_ecc",
+        "fault_budget",
+        "store_fifo_full",
+        "replay_log_full",
+        "replay_log_high_water",
+        "rollback_later_0",
+        "rollback_later_1",
+        "rollback_later_2",
+        "read_speculative",
+        "read_checked",
+        "replay_difference"
     };
     foreach (DELAYS[d]) begin
       foreach (INTERVALS[i]) points.push_back($sformatf("cfg_d%0d_i%0d", DELAYS[d], INTERVALS[i]));
@@ -145,18 +168,19 @@ module bya_cover
   end
 
   final begin
-    foreach (points[p]) $display("COVER %s %0d", points[p], hits.exists(points[p]) ? hits[points[p]] : 0);
+    foreach (points[p])
+    $display("COVER %s %0d", points[p], hits.exists(points[p]) ? hits[points[p]] : 0);
   end
 
   // ==========================================================================
   // Observed signals
   // ==========================================================================
-  bya_cfg_t         cfg;
-  bya_rollback_t    control;
-  bya_fault_t       fault;
-  bya_mem_status_t  mem_status;
-  logic       [1:0] unconfirmed;
-  logic             close;
+  bya_cfg_t              cfg;
+  bya_rollback_t         control;
+  bya_fault_t            fault;
+  bya_mem_status_t       mem_status;
+  logic            [1:0] unconfirmed;
+  logic                  close;
 
   assign cfg         = cfg_i;
   assign control     = control_i;
@@ -231,14 +255,14 @@ module bya_cover
   // ==========================================================================
   // Rollback of a forwarded store: a load took bytes from the store FIFO
   // since every epoch was last confirmed, and the flush drops stores.
-  logic                               forwarded_q;
-  logic                               forwarded_at_flush_q;
-  logic                               flush_q;
-  logic [$bits(mem_status.count)-1:0] count_before_flush_q;
-  logic [$bits(mem_status.count)-1:0] count_at_flush_q;
-  int unsigned                        settle_q;
-  int unsigned                           pri_irq_entries;
-  int unsigned                           chk_irq_entries;
+  logic                                      forwarded_q;
+  logic                                      forwarded_at_flush_q;
+  logic                                      flush_q;
+  logic        [$bits(mem_status.count)-1:0] count_before_flush_q;
+  logic        [$bits(mem_status.count)-1:0] count_at_flush_q;
+  int unsigned                               settle_q;
+  int unsigned                               pri_irq_entries;
+  int unsigned                               chk_irq_entries;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,9 +320,12 @@ module bya_cover
   logic [ADDR_W-1:0] read_addr;
   logic              read_device;
 
-  assign read_addr   = araddr_i;
-  assign read_device = in_region(read_addr, cfg.dev_base, cfg.dev_mask) ||
-      in_region(read_addr, cfg.act_base, cfg.act_mask);
+  assign read_addr = araddr_i;
+  assign read_device = in_region(
+      read_addr, cfg.dev_base, cfg.dev_mask
+  ) || in_region(
+      read_addr, cfg.act_base, cfg.act_mask
+  );
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -311,7 +338,8 @@ module bya_cover
       if (log_diff_i) hit("replay_difference");
       if (confirm_i) hit($sformatf("cfg_d%0d_i%0d", cfg.delay, cfg.interval));
       if (arvalid_i && arready_i && arprot_i == 3'b000 && read_device) begin
-        if (in_spec_window(read_addr, cfg.spec_en, cfg.spec_base, cfg.spec_mask)) hit("read_speculative");
+        if (in_spec_window(read_addr, cfg.spec_en, cfg.spec_base, cfg.spec_mask))
+          hit("read_speculative");
         else hit("read_checked");
       end
     end

@@ -89,8 +89,8 @@ module bya_sig_monitor
   bya_sig_t         chk_crc;
   int unsigned      pri_count;
   int unsigned      chk_count;
-  epoch_t           closed[$];
-  pair_t            expected[$];
+  epoch_t           closed     [$];
+  pair_t            expected   [$];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,12 +118,18 @@ module bya_sig_monitor
           want = expected.pop_front();
           compares++;
           if (compare_pri_sig_i !== want.pri_sig) begin
-            report($sformatf("primary signature 0x%016x, independent CRC 0x%016x",
-                             compare_pri_sig_i, want.pri_sig));
+            report($sformatf(
+                   "primary signature 0x%016x, independent CRC 0x%016x",
+                   compare_pri_sig_i,
+                   want.pri_sig
+                   ));
           end
           if (compare_chk_sig_i !== want.chk_sig) begin
-            report($sformatf("checker signature 0x%016x, independent CRC 0x%016x",
-                             compare_chk_sig_i, want.chk_sig));
+            report($sformatf(
+                   "checker signature 0x%016x, independent CRC 0x%016x",
+                   compare_chk_sig_i,
+                   want.chk_sig
+                   ));
           end
         end
       end

@@ -165,9 +165,9 @@
   // ==========================================================================
   // Store waiting for a slot in an open epoch
   // ==========================================================================
-  // Writes drain slowly, so the FIFO fills with confirmed stores. A store
-  // that then finds no slot behind a few ALU instructions must close the
-  // open epoch, so that the checker can confirm it.
+  // Writes drain slowly, so the FIFO fills with confirmed stores and stores
+  // wait for a slot behind a few ALU instructions each. The FIFO's own
+  // high-water close comes first, so the store-wait close is not reached.
   task test_store_wait_close();
     seq_op_t ops[$];
     configure(8, 256);

@@ -230,7 +230,12 @@ watchdog of a test that passes on the unchanged copy. A build error or a
 wall-clock time-out is never a kill. A survivor is closed by a new test, by
 a proof of equivalence with Yosys's equivalence passes
 (``dv/mutants/equiv.sh``), or by a waiver with its reason in
-``dv/mutants/waivers.txt``, at most two.
+``dv/mutants/waivers.txt``, at most two. The equivalence script reads the
+unit twice, makes asynchronous resets synchronous and runs
+``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the whole unit.
+eqy was tried first on M01, and its per-bit partitions of the stagger line
+had not finished after five minutes. The team's equivalence checker
+compares a netlist with its RTL and was not tried on two RTL versions.
 
 The state of the table is summarized in the following table.
 

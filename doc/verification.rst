@@ -136,33 +136,36 @@ two groups:
 3.1 Proofs in CI
 ----------------
 
-``make formal`` runs the SymbiYosys tasks below. Each verdict line states
-whether the task is a full proof, a bounded proof with its depth or a cover
-with its depth. Only a run that ends in PASS counts. An error, a failed
-assertion, an unknown result and a time-out each fail the target. The
-results of the last run, made with the tasks one after another on a loaded
-machine, are listed in the following table.
+``make formal`` runs the SymbiYosys tasks below, ``FORMAL_JOBS`` at a time
+(2 by default). Each verdict line states whether the task is a full proof,
+a bounded proof with its depth or a cover with its depth. Only a run that
+ends in PASS counts. An error, a failed assertion, an unknown result and a
+time-out (1,200 s a task by default) each fail the target. The results of
+the last run, with two tasks at a time, are listed in the following table.
+The whole run took 5 minutes 19 seconds.
 
 .. table:: Formal tasks (make formal)
 
-   ============== =========== ============================== ============= ===========================
+   ============== =========== ============================== ============= ==============
    Harness        Task        Property group                 Kind          Result
-   ============== =========== ============================== ============= ===========================
-   stagger line   d1          Primary register, checker      Full proof    Proved, 5 s
+   ============== =========== ============================== ============= ==============
+   stagger line   d1          Primary register, checker      Full proof    Proved, 1 s
                               bundle delayed by D, halt
-   stagger line   d2          Same, D = 2                    Full proof    Proved, 21 s
-   stagger line   d3          Same, D = 3                    Full proof    Proved, 37 s
-   store FIFO     order_bmc3  Store order on AXI             Bounded, 20   Passed, 839 s
-   store FIFO     fwd_bmc3    Forwarded load data            Bounded, 18   Time-out at 900 s in
-                                                                           step 16: failed
-   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 58 s
-   replay log     replay_bmc3 Replay once and in order       Bounded, 14   Passed, 173 s
-   replay log     reach       Three reachability covers      Cover, 30     Reached, 17 s
-   ============== =========== ============================== ============= ===========================
+   stagger line   d2          Same, D = 2                    Full proof    Proved, 5 s
+   stagger line   d3          Same, D = 3                    Full proof    Proved, 12 s
+   store FIFO     order_bmc3  Store order on AXI, only       Bounded, 20   Passed, 306 s
+                              confirmed stores, drain bound
+   store FIFO     fwd_bmc3    Forwarded load data            Bounded, 18   Passed, 241 s
+   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 18 s
+   replay log     replay_bmc3 Replay once and in order       Bounded, 14   Passed, 38 s
+   replay log     reach       Three reachability covers      Cover, 30     Reached, 7 s
+   ============== =========== ============================== ============= ==============
 
 The stagger line proofs are made at a line of four entries. The store FIFO
-and replay log harnesses use four-entry FIFOs. The time limit of a task is
-now 1,200 s, and ``FORMAL_JOBS`` runs tasks in parallel.
+and replay log harnesses use four-entry FIFOs. An earlier run of the same
+tasks one after another, on the machine loaded by other work, took 34
+minutes, and the forwarding task then passed its former limit of 900 s in
+step 16 of 18.
 
 3.2 Full proofs
 ---------------
@@ -270,8 +273,19 @@ being replaced by replay differences.
 ========================
 
 CI runs ``make lint elab test`` and then ``make coverage formal mutants``.
-The parts were timed on this machine while other work loaded it to about 15
-of its 8 cores, with two jobs: the coverage build took 15 minutes and its
-runs 7 minutes, the formal tasks one after another took 34 minutes, and the
-mutant baseline took 5 minutes and each row with a test under a minute. The
-whole CI line has not been timed.
+The parts were timed on this machine with two jobs while other work loaded
+it. The table below gives those times. The whole CI line has not been timed
+in one run.
+
+.. table:: Wall times of the CI targets
+
+   ===================================== ===================================================
+   Part                                  Wall time with two jobs
+   ===================================== ===================================================
+   make coverage, benches built anew     15 min build and 7 min runs, under heavy load
+   make coverage, benches up to date     4 min 35 s
+   make formal                           5 min 19 s
+   make mutants, baseline of the bench   4 min
+   make mutants, one row with its test   under 1 min
+   make mutants, one row without a test  about 4 min (the whole top-level list)
+   ===================================== ===================================================

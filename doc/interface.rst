@@ -455,7 +455,10 @@ the load.
 On a fault event the block halts both cores, discards every unconfirmed
 store, signature and register delta, streams the 84 golden words into both
 restore ports in parallel (one word per cycle, SECDED-corrected on the way),
-refills the stagger line with halt entries and releases the primary. The
+refills the stagger line with halt entries and releases the primary. A word
+with a single-bit error is corrected on its way to the cores, written back
+corrected into the image and counted once in ECC_CORRECTED. A word with a
+double-bit error is uncorrectable and raises safe state. The
 checker restarts exactly D cycles later. The restore completes within 128
 cycles of the fault event.
 

@@ -11,12 +11,20 @@ MEMORY
   SENSORS (r)   : ORIGIN = 0x40000000, LENGTH = 64K
 }
 
+/* The sequence window gets its own segment, so no gap fill lands in the image */
+PHDRS
+{
+  ram      PT_LOAD;
+  sensors  PT_LOAD;
+  sequence PT_LOAD;
+}
+
 SECTIONS
 {
   .text : {
     *(.text.start)
     *(.text .text.*)
-  } > RAM
+  } > RAM :ram
 
   .rodata : ALIGN(4) {
     *(.rodata .rodata.* .srodata .srodata.*)
@@ -34,7 +42,11 @@ SECTIONS
 
   .sensors : ALIGN(4) {
     KEEP(*(.sensors))
-  } > SENSORS
+  } > SENSORS :sensors
+
+  .sequence ORIGIN(SENSORS) + 0x1000 : {
+    KEEP(*(.sequence))
+  } > SENSORS :sequence
 
   _stack_top = ORIGIN(RAM) + LENGTH(RAM) - 16;
   done_word  = ORIGIN(RAM) + LENGTH(RAM) - 4;

@@ -11,6 +11,7 @@
 // Memory map
 // ============================================================================
 #define ACTUATOR_BASE   0x50000000u
+#define SEQUENCE_BASE   0x40001000u
 #define CLINT_MSIP      0x02000000u
 #define CLINT_MTIMECMP  0x02004000u
 
@@ -44,6 +45,14 @@ typedef struct {
 } actuator_t;
 
 #define ACTUATOR ((volatile actuator_t *)ACTUATOR_BASE)
+
+// Sample sequence FIFO of the sensor front end. A read of any word of its
+// 256-byte window pops the oldest entry, which names the ring slot of the
+// newest sample set. Pops walk the window so that Spike's plain memory returns
+// the same words as the device.
+#define SEQUENCE_WORDS  64u
+#define SEQUENCE_TAG    0x5E900000u
+#define SEQUENCE_FIFO   ((volatile const uint32_t *)SEQUENCE_BASE)
 
 #define FLAG_ANGLE_CLAMP 0x01u
 #define FLAG_RATE_CLAMP  0x02u

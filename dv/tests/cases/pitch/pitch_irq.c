@@ -62,6 +62,7 @@ int main(void) {
   volatile mailbox_t *box    = &mailbox;
   uint32_t            seen   = 0;
   uint32_t            faults = 0;
+  uint32_t            slot;
 
   for (uint32_t axis = 0; axis < AXES; axis++) control_reset(&axes[axis]);
 
@@ -76,12 +77,13 @@ int main(void) {
   for (uint32_t tick = 0; tick < TICKS; tick++) {
     while (tick_count == seen) wait_for_interrupt();
     seen = tick_count;
+    slot = sample_slot(tick);
 
     for (uint32_t axis = 0; axis < AXES; axis++) {
       uint32_t command;
 
       box->valid   = 0u;
-      request_tick = tick;
+      request_tick = slot;
       request_axis = axis;
       // The last reads poll instead of sleeping, which costs up to one step batch
       write_reg(CLINT_MSIP, 1);

@@ -25,6 +25,7 @@ void handle_trap(uint32_t cause) {
 int main(void) {
   uint32_t seen = 0;
   uint32_t faults = 0;
+  uint32_t slot;
 
   for (uint32_t axis = 0; axis < AXES; axis++) control_reset(&axes[axis]);
 
@@ -39,9 +40,10 @@ int main(void) {
   for (uint32_t tick = 0; tick < TICKS; tick++) {
     while (tick_count == seen) wait_for_interrupt();
     seen = tick_count;
+    slot = sample_slot(tick);
 
     for (uint32_t axis = 0; axis < AXES; axis++) {
-      const volatile sensor_sample_t *sample = sensor_sample(tick, axis);
+      const volatile sensor_sample_t *sample = sensor_sample(slot, axis);
       int32_t  angle   = sample->angle_mdeg;
       uint32_t speed   = sample->speed_crpm;
       uint32_t status  = sample->status;
@@ -49,7 +51,7 @@ int main(void) {
 
       ACTUATOR[axis].command  = command;
       ACTUATOR[axis].flags    = axes[axis].flags;
-      ACTUATOR[axis].sequence = tick;
+      ACTUATOR[axis].sequence = (tick << 8) | slot;
     }
   }
 

@@ -63,6 +63,7 @@ int main(void) {
   uint32_t seen     = 0;
   uint32_t faults   = 0;
   uint32_t sequence = 0;
+  uint32_t slot;
 
   for (uint32_t axis = 0; axis < AXES; axis++) control_reset(&axes[axis]);
 
@@ -77,9 +78,10 @@ int main(void) {
   for (uint32_t tick = 0; tick < TICKS; tick++) {
     while (tick_count == seen) wait_for_interrupt();
     seen = tick_count;
+    slot = sample_slot(tick);
 
     for (uint32_t axis = 0; axis < AXES; axis++) {
-      const volatile sensor_sample_t *sample = sensor_sample(tick, axis);
+      const volatile sensor_sample_t *sample = sensor_sample(slot, axis);
       volatile log_record_t          *record = &record_log[sequence % LOG_ENTRIES];
       int32_t                         angle  = sample->angle_mdeg;
       uint32_t                        speed  = sample->speed_crpm;

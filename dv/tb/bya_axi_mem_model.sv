@@ -56,6 +56,21 @@ module bya_axi_mem_model
   int unsigned sensor_reads    [logic [31:0]];
   logic [31:0] ordered_after   [logic [31:0]];
 
+  // ==========================================================================
+  // Device registers by kind
+  // ==========================================================================
+  // Device-class addresses have a side effect on read unless a range below
+  // declares them latched. FIFO windows pop on a read of any of their words.
+  logic [31:0] latched_base    [$];
+  logic [31:0] latched_mask    [$];
+  int unsigned fifo_bytes      [logic [31:0]];
+  logic [31:0] fifo_values     [logic [31:0]][$];
+  logic [31:0] clear_value     [logic [31:0]];
+  logic [31:0] select_addr     = '1;
+  logic [31:0] result_addr     = '1;
+  logic [31:0] select_value;
+  int unsigned select_writes;
+
   int          error_count;
 
   // ==========================================================================
@@ -108,9 +123,78 @@ module bya_axi_mem_model
     sensor_single[addr] = single_shot;
   endfunction
 
+  // Side-effect-free register holding one value
+  function automatic void preload_latched(logic [31:0] addr, logic [31:0] value);
+    add_latched({addr[31:2], 2'b00}, 32'hFFFF_FFFC);
+    memory[addr[31:2]] = value;
+  endfunction
+
   function automatic void expect_write_before_read(logic [31:0] write_addr,
                                                    logic [31:0] read_addr);
     ordered_after[read_addr] = write_addr;
+  endfunction
+
+  function automatic void add_latched(logic [31:0] base, logic [31:0] mask);
+    latched_base.push_back(base);
+    latched_mask.push_back(mask);
+  endfunction
+
+  // The words of the window already in memory become the first entries
+  function automatic void add_fifo(logic [31:0] base, int unsigned bytes);
+    fifo_bytes[base] = bytes;
+    for (int unsigned offset = 0; offset < bytes; offset += 4) begin
+      if (memory.exists((base + offset) >> 2)) begin
+        fifo_values[base].push_back(memory[(base + offset) >> 2]);
+      end
+    end
+  endfunction
+
+  function automatic void push_fifo(logic [31:0] base, logic [31:0] value);
+    fifo_values[base].push_back(value);
+  endfunction
+
+  function automatic void add_clear_on_read(logic [31:0] addr, logic [31:0] value);
+    clear_value[{addr[31:2], 2'b00}] = value;
+  endfunction
+
+  // Channel select register and the result register that reads the channel
+  function automatic void add_channel_select(logic [31:0] select, logic [31:0] result,
+                                             logic [31:0] initial_channel);
+    select_addr  = select;
+    result_addr  = result;
+    select_value = initial_channel;
+  endfunction
+
+  function automatic logic [31:0] channel_value(logic [31:0] channel);
+    return 32'hADC0_0000 | {16'd0, channel[7:0], 8'h5A};
+  endfunction
+
+  function automatic bit latched(logic [31:0] addr);
+    foreach (latched_base[i]) if ((addr & latched_mask[i]) == latched_base[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit device_class(logic [31:0] addr);
+    return in_device(addr) || in_region(addr, actuator_base, actuator_mask);
+  endfunction
+
+  function automatic bit side_effecting(logic [31:0] addr);
+    return device_class(addr) && !latched(addr);
+  endfunction
+
+  function automatic bit fifo_window(logic [31:0] addr, output logic [31:0] base);
+    foreach (fifo_bytes[window]) begin
+      if (addr >= window && addr - window < fifo_bytes[window]) begin
+        base = window;
+        return 1'b1;
+      end
+    end
+    base = '0;
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned fifo_left(logic [31:0] base);
+    return fifo_values.exists(base) ? fifo_values[base].size() : 0;
   endfunction
 
   // Hex image: "@word_address" lines set the position, other lines hold one word each
@@ -149,7 +233,26 @@ module bya_axi_mem_model
   // queue gives one value per read, and other device words return a pattern.
   function automatic logic [31:0] sensor_read(logic [31:0] addr);
     logic [31:0] value;
+    logic [31:0] base;
     sensor_reads[addr] = sensor_reads.exists(addr) ? sensor_reads[addr] + 1 : 1;
+    if (fifo_window(addr, base)) begin
+      if (fifo_left(base) == 0) begin
+        $display("ERROR: %m: pop of the empty FIFO at 0x%08x at cycle %0d", addr, cycle_i);
+        error_count++;
+        return 32'hDEAD_F1F0;
+      end
+      return fifo_values[base].pop_front();
+    end
+    if (clear_value.exists({addr[31:2], 2'b00})) begin
+      value = clear_value[{addr[31:2], 2'b00}];
+      clear_value[{addr[31:2], 2'b00}] = '0;
+      return value;
+    end
+    if ({addr[31:2], 2'b00} == result_addr) return channel_value(select_value);
+    if (latched(addr) && !sensor_values.exists(addr)) begin
+      if (memory.exists(addr[31:2])) return memory[addr[31:2]];
+      return {addr[15:0], 16'h1A7C};
+    end
     if (sensor_values.exists(addr) && sensor_values[addr].size() != 0) begin
       value = sensor_values[addr].pop_front();
       if (!sensor_single[addr]) sensor_values[addr].push_back(value + 32'd1);
@@ -228,6 +331,10 @@ module bya_axi_mem_model
         total_writes++;
         resp = write_error_at.exists({record.addr[31:2], 2'b00}) ? RESP_SLVERR : RESP_OKAY;
         latency = pick(write_latency_min, write_latency_max);
+        if ({record.addr[31:2], 2'b00} == select_addr && resp == RESP_OKAY) begin
+          select_value = record.data;
+          select_writes++;
+        end
         if (in_device(record.addr) || in_region(record.addr, actuator_base, actuator_mask)) begin
           record.cycle = cycle_i;
           device_writes.push_back(record);

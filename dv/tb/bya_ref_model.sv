@@ -12,6 +12,8 @@ module bya_ref_model
 
     input bya_commit_beat_t pri_commit_i,
     input bya_commit_beat_t chk_commit_i,
+    input bya_data_req_t    pri_data_req_i,
+    input bya_core_in_t     pri_core_in_i,
 
     input logic             awvalid_i,
     input logic             awready_i,
@@ -39,6 +41,7 @@ module bya_ref_model
   logic [31:0] act_mask     = ACT_MASK_RESET;
   int unsigned interval     = INTERVAL_RESET;
   bit          verbose;
+  localparam int unsigned NO_INSTR = 32'hFFFF_FFFF;
   bit          strict_replay = 1'b1;
   bit          checker_may_lead;
 
@@ -67,12 +70,31 @@ module bya_ref_model
     bit          existed;
   } undo_t;
 
+  // A device read belongs to the primary's load request that it serves
   typedef struct {
     logic [31:0] addr;
     logic [31:0] data;
     logic [1:0]  resp;
     logic [63:0] cycle;
+    int unsigned idx;
+    bit          side_effect;
+    bit          reported;
   } devread_t;
+
+  typedef struct {
+    logic [31:0] addr;
+    bit          device;
+    bit          side_effect;
+    int unsigned idx;
+    bit          reported;
+  } ar_t;
+
+  typedef struct {
+    int unsigned idx;
+    logic [31:0] addr;
+    bit          valid;
+    bit          issued;
+  } load_request_t;
 
   typedef struct {
     int unsigned idx;
@@ -89,11 +111,15 @@ module bya_ref_model
   logic [63:0] aw_pending_at [$];
   store_t      w_pending     [$];
 
-  logic [31:0] ar_pending    [$];
-  bit          ar_device     [$];
-  devread_t    device_reads  [$];
-  int          device_map    [int unsigned];
-  int unsigned device_loads;
+  ar_t           ar_pending    [$];
+  devread_t      device_reads  [$];
+  int            final_read    [int unsigned];
+  int unsigned   device_loads;
+  load_request_t load_request;
+
+  // Side-effect-free device ranges, as the device model declares them
+  logic [31:0] latched_base  [$];
+  logic [31:0] latched_mask  [$];
 
   logic [31:0] first_pc      [int unsigned];
   bit          first_irq     [int unsigned];
@@ -128,6 +154,25 @@ module bya_ref_model
 
   function automatic bit device_class(logic [31:0] addr);
     return in_region(addr, dev_base, dev_mask) || in_region(addr, act_base, act_mask);
+  endfunction
+
+  function automatic void add_latched(logic [31:0] base, logic [31:0] mask);
+    latched_base.push_back(base);
+    latched_mask.push_back(mask);
+  endfunction
+
+  function automatic bit side_effecting(logic [31:0] addr);
+    if (!device_class(addr)) return 1'b0;
+    foreach (latched_base[i]) if ((addr & latched_mask[i]) == latched_base[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Newest device read of this instruction at this word, or -1
+  function automatic int find_device_read(int unsigned idx, logic [31:0] addr);
+    for (int i = int'(device_reads.size()) - 1; i >= 0; i--) begin
+      if (device_reads[i].idx == idx && device_reads[i].addr[31:2] == addr[31:2]) return i;
+    end
+    return -1;
   endfunction
 
   function automatic logic [31:0] mem_word(logic [29:0] word);
@@ -170,38 +215,48 @@ module bya_ref_model
     memory[beat.mem_addr[31:2]] = data;
   endfunction
 
+  // A device load takes the newest read made for its instruction at its
+  // address: a fresh read, or the logged one that replay answers with.
   function automatic void primary_load(bya_commit_beat_t beat);
     logic [31:0] word;
     devread_t    read;
+    int          position;
     committed_loads++;
-    if (!beat.rd_valid) return;
     if (device_class(beat.mem_addr)) begin
-      if (!device_map.exists(pri_idx)) begin
-        if (device_loads >= device_reads.size()) begin
-          suspects.push_back('{pri_idx, $sformatf(
-                             "device load at instruction %0d (0x%08x) has no AXI read",
-                             pri_idx, beat.mem_addr)});
-          return;
-        end
-        device_map[pri_idx] = device_loads;
-        device_loads++;
+      device_loads++;
+      position = find_device_read(pri_idx, beat.mem_addr);
+      if (position < 0) begin
+        suspects.push_back('{pri_idx, $sformatf(
+                           "device load at instruction %0d (0x%08x) has no AXI read",
+                           pri_idx, beat.mem_addr)});
+        return;
       end
-      read = device_reads[device_map[pri_idx]];
-      if (read.addr[31:2] != beat.mem_addr[31:2]) begin
-        fail($sformatf("device load at instruction %0d from 0x%08x, AXI read was 0x%08x",
-                       pri_idx, beat.mem_addr, read.addr));
-      end else if (!load_matches(beat.rd_value, read.data, beat.mem_size, beat.mem_addr[1:0])) begin
+      final_read[pri_idx] = position;
+      read = device_reads[position];
+      if (beat.rd_valid &&
+          !load_matches(beat.rd_value, read.data, beat.mem_size, beat.mem_addr[1:0])) begin
         suspects.push_back('{pri_idx, $sformatf(
                            "device load at instruction %0d got 0x%08x, device returned 0x%08x",
                            pri_idx, beat.rd_value, read.data)});
       end
       return;
     end
+    if (!beat.rd_valid) return;
     word = mem_word(beat.mem_addr[31:2]);
     if (!load_matches(beat.rd_value, word, beat.mem_size, beat.mem_addr[1:0])) begin
       suspects.push_back('{pri_idx, $sformatf(
                          "load at instruction %0d from 0x%08x got 0x%08x, in-order memory 0x%08x",
                          pri_idx, beat.mem_addr, beat.rd_value, word)});
+    end
+  endfunction
+
+  // A load access fault consumes the failed read of its instruction
+  function automatic void primary_fault_trap();
+    for (int i = int'(device_reads.size()) - 1; i >= 0; i--) begin
+      if (device_reads[i].idx == pri_idx && device_reads[i].resp != RESP_OKAY) begin
+        final_read[pri_idx] = i;
+        return;
+      end
     end
   endfunction
 
@@ -249,6 +304,7 @@ module bya_ref_model
   // ==========================================================================
   function automatic void restore_started();
     pri_beat_cycles.delete();
+    load_request.valid = 1'b0;
   endfunction
 
   function automatic void rollback(int unsigned restart_idx, int unsigned checker_idx);
@@ -274,6 +330,8 @@ module bya_ref_model
       void'(undo_log.pop_back());
     end
     suspects = suspects.find(item) with (item.idx < restart_idx);
+    foreach (final_read[idx]) if (idx >= restart_idx) final_read.delete(idx);
+    check_unconfirmed_reads(restart_idx);
     pri_idx = restart_idx;
     chk_idx = checker_idx;
     epoch_count  = 0;
@@ -292,8 +350,14 @@ module bya_ref_model
       aw_pending_at.delete();
       w_pending.delete();
       ar_pending.delete();
-      ar_device.delete();
+      load_request = '{0, '0, 1'b0, 1'b0};
     end else begin
+      // Load request of the primary, for the instruction that commits next
+      if (pri_data_req_i.valid && pri_core_in_i.data_ready && !pri_core_in_i.halt &&
+          !pri_data_req_i.write) begin
+        load_request = '{pri_idx, pri_data_req_i.addr, 1'b1, 1'b0};
+      end
+
       // The checker repeats every primary beat exactly D cycles later
       if (pri_commit_i.valid) pri_beat_cycles.push_back(cycle_i);
       if (chk_commit_i.valid) begin
@@ -313,6 +377,7 @@ module bya_ref_model
       if (pri_commit_i.valid && pri_commit_i.last) begin
         check_replay(pri_commit_i);
         if (pri_commit_i.trap && pri_commit_i.interrupt) interrupts++;
+        if (pri_commit_i.trap && !pri_commit_i.interrupt) primary_fault_trap();
         if (pri_commit_i.mem_valid && !pri_commit_i.trap) begin
           if (pri_commit_i.mem_write) primary_store(pri_commit_i);
           else primary_load(pri_commit_i);
@@ -347,19 +412,76 @@ module bya_ref_model
 
       // Read channels, for device reads
       if (arvalid_i && arready_i) begin
-        ar_pending.push_back(araddr_i);
-        ar_device.push_back(!arprot_i[2] && device_class(araddr_i));
+        ar_t ar;
+        ar = '{araddr_i, !arprot_i[2] && device_class(araddr_i), 1'b0, NO_INSTR, 1'b0};
+        if (!arprot_i[2] && load_request.valid && !load_request.issued) begin
+          ar.idx = load_request.idx;
+          load_request.issued = 1'b1;
+        end
+        if (ar.device) begin
+          ar.side_effect = side_effecting(araddr_i);
+          check_device_ar(ar);
+        end
+        ar_pending.push_back(ar);
       end
       if (rvalid_i && rready_i) begin
         if (ar_pending.size() == 0) begin
           fail("read response with no read outstanding");
         end else begin
-          read = '{ar_pending.pop_front(), rdata_i, rresp_i, cycle_i};
-          if (ar_device.pop_front()) device_reads.push_back(read);
+          ar_t ar;
+          ar = ar_pending.pop_front();
+          read = '{ar.addr, rdata_i, rresp_i, cycle_i, ar.idx, ar.side_effect, ar.reported};
+          if (ar.device) device_reads.push_back(read);
         end
       end
     end
   end
+
+  // A restore point is the last confirmed boundary. A rollback to a point
+  // before a side-effecting read's instruction shows that an older
+  // instruction was unconfirmed when the read was issued.
+  function automatic void check_unconfirmed_reads(int unsigned restart_idx);
+    foreach (device_reads[i]) begin
+      if (device_reads[i].side_effect && !device_reads[i].reported &&
+          device_reads[i].idx != NO_INSTR && device_reads[i].idx > restart_idx) begin
+        fail($sformatf("device: side-effecting register 0x%08x read for instruction %0d while older instructions were unconfirmed (rollback to %0d)",
+                       device_reads[i].addr, device_reads[i].idx, restart_idx));
+        device_reads[i].reported = 1'b1;
+      end
+    end
+    foreach (ar_pending[i]) begin
+      if (ar_pending[i].side_effect && !ar_pending[i].reported && ar_pending[i].idx != NO_INSTR &&
+          ar_pending[i].idx > restart_idx) begin
+        fail($sformatf("device: side-effecting register 0x%08x read for instruction %0d while older instructions were unconfirmed (rollback to %0d)",
+                       ar_pending[i].addr, ar_pending[i].idx, restart_idx));
+        ar_pending[i].reported = 1'b1;
+      end
+    end
+  endfunction
+
+  // A side-effecting register is read at most once per program read, and
+  // only for the primary's current load request
+  function automatic void check_device_ar(ar_t ar);
+    if (!ar.side_effect) return;
+    if (ar.idx == NO_INSTR) begin
+      fail($sformatf("device: read of side-effecting register 0x%08x with no load request",
+                     ar.addr));
+      return;
+    end
+    foreach (ar_pending[i]) begin
+      if (ar_pending[i].side_effect && ar_pending[i].idx == ar.idx &&
+          ar_pending[i].addr[31:2] == ar.addr[31:2]) begin
+        fail($sformatf("device: second read of side-effecting register 0x%08x for instruction %0d",
+                       ar.addr, ar.idx));
+        return;
+      end
+    end
+    if (find_device_read(ar.idx, ar.addr) >= 0 &&
+        device_reads[find_device_read(ar.idx, ar.addr)].side_effect) begin
+      fail($sformatf("device: second read of side-effecting register 0x%08x for instruction %0d",
+                     ar.addr, ar.idx));
+    end
+  endfunction
 
   function automatic void check_write(store_t seen);
     store_t want;
@@ -399,7 +521,10 @@ module bya_ref_model
     undo_log.delete();
     suspects.delete();
     device_reads.delete();
-    device_map.delete();
+    final_read.delete();
+    latched_base.delete();
+    latched_mask.delete();
+    load_request.valid = 1'b0;
     first_pc.delete();
     first_irq.delete();
     pri_beat_cycles.delete();
@@ -442,21 +567,50 @@ module bya_ref_model
       end
     end
     foreach (suspects[i]) fail(suspects[i].text);
-    if (device_reads.size() != device_loads) begin
-      fail($sformatf("%0d device reads on AXI, %0d device load instructions consumed them",
-                     device_reads.size(), device_loads));
-    end
+    check_side_effects();
     lower_bound_closes = (pri_idx + interval - 1) / interval;
     if (actuator_stores + interrupts > lower_bound_closes) begin
       lower_bound_closes = actuator_stores + interrupts;
     end
   endfunction
 
+  // Every read of a side-effecting register feeds the committed instruction
+  // that made it. At the end of a test every epoch is confirmed, so a read
+  // that no final commit took came from a run that was rolled back.
+  function automatic void check_side_effects();
+    int unsigned lost;
+    lost = 0;
+    foreach (device_reads[i]) begin
+      if (!device_reads[i].side_effect) continue;
+      if (!final_read.exists(device_reads[i].idx) || final_read[device_reads[i].idx] != i) begin
+        if (lost < 8) begin
+          fail($sformatf("device: read of side-effecting register 0x%08x (data 0x%08x) for instruction %0d is not taken by a confirmed commit",
+                         device_reads[i].addr, device_reads[i].data, device_reads[i].idx));
+        end
+        lost++;
+      end
+    end
+  endfunction
+
+  function automatic int unsigned side_effect_reads();
+    int unsigned count;
+    count = 0;
+    foreach (device_reads[i]) if (device_reads[i].side_effect) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned reads_at(logic [31:0] addr);
+    int unsigned count;
+    count = 0;
+    foreach (device_reads[i]) if (device_reads[i].addr[31:2] == addr[31:2]) count++;
+    return count;
+  endfunction
+
   function automatic void summary();
     $display("ref: instructions %0d, stores %0d (released %0d, actuator %0d), loads %0d",
              pri_idx, committed_stores, released.size(), actuator_stores, committed_loads);
-    $display("ref: device reads %0d, interrupts %0d, rollbacks %0d, predicted closes %0d",
-             device_reads.size(), interrupts, rollbacks, predicted_closes);
+    $display("ref: device reads %0d (%0d side-effecting), interrupts %0d, rollbacks %0d, predicted closes %0d",
+             device_reads.size(), side_effect_reads(), interrupts, rollbacks, predicted_closes);
     $display("ref: errors %0d", error_count);
   endfunction
 

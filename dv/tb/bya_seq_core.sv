@@ -38,7 +38,8 @@ module bya_seq_core
     INJ_LOAD,
     INJ_REGISTER,
     INJ_HANG,
-    INJ_REQUEST
+    INJ_REQUEST,
+    INJ_ADDRESS
   } inject_kind_e;
 
   typedef struct {
@@ -81,6 +82,7 @@ module bya_seq_core
   logic      [31:0] load_value;
   logic      [31:0] clean_load_value;
   logic      [31:0] request_mask;
+  logic      [31:0] address_mask;
   bit               restore_seen;
   bit               at_boundary;
   bit               rewind_failed;
@@ -114,6 +116,18 @@ module bya_seq_core
 
   function automatic void corrupt_request(int unsigned at_instr, logic [31:0] xor_mask);
     injections.push_back('{INJ_REQUEST, at_instr, 0, xor_mask, 0});
+  endfunction
+
+  // Address of a load or store, in its request and its commit, as from a
+  // corrupted base register
+  function automatic void corrupt_address(int unsigned at_instr, logic [31:0] xor_mask,
+                                          int unsigned rewinds = 0);
+    injections.push_back('{INJ_ADDRESS, at_instr, 0, xor_mask, rewinds});
+  endfunction
+
+  function automatic void corrupt_commit_rerun(int unsigned at_instr, logic [31:0] xor_mask,
+                                               int unsigned rewinds = 1);
+    injections.push_back('{INJ_COMMIT, at_instr, 0, xor_mask, rewinds});
   endfunction
 
   function automatic void hang_at(int unsigned at_instr);
@@ -263,17 +277,17 @@ module bya_seq_core
         beat.rd_value  = load_value;
         beat.mem_valid = 1'b1;
         beat.mem_size  = op.size;
-        beat.mem_addr  = op.addr;
+        beat.mem_addr  = op.addr ^ address_mask;
       end
       OP_STORE: begin
         beat.mem_valid = 1'b1;
         beat.mem_write = 1'b1;
         beat.mem_size  = store_size(op.wstrb);
-        beat.mem_addr  = store_addr(op.addr, op.wstrb);
+        beat.mem_addr  = store_addr(op.addr ^ address_mask, op.wstrb);
         beat.mem_wdata = op.imm + src_value(op.src);
         beat.mem_wstrb = op.wstrb;
       end
-      OP_WFI: beat.wfi = 1'b1;
+      OP_WFI: beat.wfi = (op.src == 0) || (src_value(op.src) == 0);
       OP_CSR_MULTI: begin
         beat.last     = 1'b0;
         beat.rd_valid = 1'b1;
@@ -335,6 +349,7 @@ module bya_seq_core
     end
     if (take_injection(INJ_REGISTER, mask, index)) image[index] ^= mask;
     if (!take_injection(INJ_REQUEST, request_mask, index)) request_mask = '0;
+    if (!take_injection(INJ_ADDRESS, address_mask, index)) address_mask = '0;
     if (handler_step < 0 && op_index >= program_ops.size()) begin
       state = S_DONE;
       return;
@@ -476,6 +491,7 @@ module bya_seq_core
       handler_step  = -1;
       gap_left      = 0;
       request_mask  = '0;
+      address_mask  = '0;
       restore_seen  = 1'b0;
       at_boundary   = 1'b0;
       rewind_failed = 1'b0;
@@ -594,8 +610,8 @@ module bya_seq_core
         data_req_q.valid <= 1'b1;
         data_req_q.write <= (op.kind == OP_STORE);
         data_req_q.size  <= (op.kind == OP_STORE) ? store_size(op.wstrb) : op.size;
-        data_req_q.addr  <= ((op.kind == OP_STORE) ? store_addr(op.addr, op.wstrb) : op.addr) ^
-                            request_mask;
+        data_req_q.addr  <= ((op.kind == OP_STORE) ? store_addr(op.addr ^ address_mask, op.wstrb) :
+                             op.addr ^ address_mask) ^ request_mask;
       end else begin
         data_req_q <= '0;
       end

@@ -274,6 +274,8 @@ module bya_tb;
       .cycle_i     (cycle),
       .pri_commit_i(pri_commit),
       .chk_commit_i(chk_commit),
+      .pri_data_req_i(pri_data_req),
+      .pri_core_in_i(pri_core_in),
       .awvalid_i   (axi_awvalid),
       .awready_i   (axi_awready),
       .awaddr_i    (axi_awaddr),
@@ -609,6 +611,19 @@ module bya_tb;
     u_mem.device_mask  = dev_mask;
     u_mem.actuator_base = act_base;
     u_mem.actuator_mask = act_mask;
+  endtask
+
+  // Device range whose reads have no side effect, for the device model and
+  // the reference model's side-effect checks
+  function void declare_latched(logic [31:0] base, logic [31:0] mask);
+    u_mem.add_latched(base, mask);
+    u_ref.add_latched(base, mask);
+  endfunction
+
+  // Shadow registers only; the next apply loads them
+  task set_spec_window(logic [31:0] base, logic [31:0] mask, bit enable = 1'b1);
+    apb_write(REG_SPEC_BASE, {base[31:2], 1'b0, enable});
+    apb_write(REG_SPEC_MASK, mask);
   endtask
 
   task wait_apply_done();

@@ -14,6 +14,18 @@ package bya_tb_pkg;
   localparam logic [31:0] SENSOR_BASE  = 32'h4000_0000;
   localparam logic [31:0] ACTUATOR_BASE = 32'h5000_0000;
 
+  // Device registers: latched samples read without side effect, a sample
+  // sequence FIFO that pops on a read anywhere in its window, and a status
+  // that clears on read
+  localparam logic [31:0] LATCHED_BASE   = 32'h4000_0000;
+  localparam logic [31:0] LATCHED_MASK   = 32'hFFFF_F000;
+  localparam logic [31:0] SEQUENCE_BASE  = 32'h4000_1000;
+  localparam int unsigned SEQUENCE_BYTES = 256;
+  localparam logic [31:0] EVENTS_ADDR    = 32'h4000_1100;
+  localparam logic [31:0] SELECT_ADDR    = 32'h4000_1200;
+  localparam logic [31:0] RESULT_ADDR    = 32'h4000_1204;
+  localparam logic [31:0] SPEC_ENABLE    = 32'h0000_0001;
+
   localparam int unsigned HANDLER_LEN = 3;
 
   localparam logic [1:0] RESP_OKAY   = 2'b00;
@@ -130,6 +142,14 @@ package bya_tb_pkg;
     seq_op_t op;
     op = '{kind: OP_IRQ_ENABLE, rd: 7'(IMG_MSTATUS), src: 7'd0, imm: 32'h8, addr: '0,
            size: 2'd2, wstrb: '0, gap: gap};
+    return op;
+  endfunction
+
+  // WFI that is skipped while x[src] is not zero, as in while (!flag) wfi
+  function automatic seq_op_t op_wfi_unless(int unsigned src, int unsigned gap = 0);
+    seq_op_t op;
+    op = '{kind: OP_WFI, rd: 7'd0, src: 7'(src), imm: '0, addr: '0, size: 2'd2, wstrb: '0,
+           gap: gap};
     return op;
   endfunction
 

@@ -700,9 +700,11 @@
     longint read_issue;
     longint read_return;
     logic [31:0] sensor;
-    configure(16, 64);
     sensor = SENSOR_BASE + 32'h200;
-    u_mem.preload_sensor(sensor, 32'h5E45_0001);
+    declare_latched(sensor, 32'hFFFF_FFFC);
+    u_mem.preload_latched(sensor, 32'h5E45_0001);
+    set_spec_window(sensor, 32'hFFFF_FFFC);
+    configure(16, 64);
     u_mem.device_latency = latency;
     alu_program(ops, 64);
     ops.push_back(op_load(31, sensor));
@@ -747,30 +749,46 @@
     words = u_mem.load_hex({base, ".img"}, 32'h0);
     if (words <= 0) tb_error($sformatf("no memory image in %s.img", base));
     u_ref.memory = u_mem.memory;
+    declare_latched(LATCHED_BASE, LATCHED_MASK);
+    u_mem.add_fifo(SEQUENCE_BASE, SEQUENCE_BYTES);
     u_model_pri.load_trace({base, ".trace"});
     u_model_chk.load_trace({base, ".trace"});
     $display("tb: %s, %0d image words, %0d records", program_name, words, u_model_pri.trace_length());
     release_cores();
   endtask
 
+  // The done word that Spike's run stored
+  function logic [31:0] trace_done_word();
+    for (int i = int'(u_model_pri.trace.size()) - 1; i >= 0; i--) begin
+      if (u_model_pri.trace[i].mem_valid && u_model_pri.trace[i].mem_write &&
+          u_model_pri.trace[i].mem_addr == 32'h8000_FFFC) return u_model_pri.trace[i].mem_data;
+    end
+    tb_error("the trace stores no done word");
+    return '0;
+  endfunction
+
   task test_pitch(string program_name, int unsigned delay, int unsigned interval,
                             bit measure_stall);
     logic [31:0] done;
     longint stalled;
     logic [31:0] want;
-    if (delay != DELAY_RESET || interval != INTERVAL_RESET) configure(delay, interval);
+    set_spec_window(LATCHED_BASE, LATCHED_MASK);
+    configure(delay, interval);
     u_mem.ready_percent    = measure_stall ? 100 : 80;
     u_mem.read_latency_max = measure_stall ? 2 : 6;
     start_trace(program_name);
     wait_quiet(400_000);
     check_end();
     done = u_mem.read_word(32'h8000_FFFC);
-    want = (program_name == "pitch_store") ? 32'h600D_0400 : 32'h600D_0500;
+    want = trace_done_word();
     if (done != want) tb_error($sformatf("done word 0x%08x, expected 0x%08x", done, want));
     if (u_model_pri.retired() != u_model_pri.trace_length()) tb_error("trace not completed");
     stalled = halt_cycles + held_cycles + store_wait_cycles + devload_wait_cycles;
     $display("tb: primary cycles %0d, halt %0d, held %0d, store wait %0d, device load wait %0d",
              primary_cycles, halt_cycles, held_cycles, store_wait_cycles, devload_wait_cycles);
+    $display("tb: read mix of %0d instructions: %0d speculative reads, %0d checked reads, %0d actuator writes",
+             u_ref.pri_idx, u_ref.device_reads.size() - u_ref.side_effect_reads(),
+             u_ref.side_effect_reads(), u_ref.actuator_stores);
     if (measure_stall) begin
       measure($sformatf("stall_cost_%s_d%0d_i%0d_bp", program_name, delay, interval),
               (stalled * 10000) / primary_cycles, (delay == 8) ? 300 : 2500);
@@ -783,6 +801,7 @@
     logic [31:0] done;
     logic [31:0] want;
     longint fault_cycle;
+    set_spec_window(LATCHED_BASE, LATCHED_MASK);
     configure(delay, interval);
     case (kind)
       "commit":
@@ -802,7 +821,7 @@
     expect_fault(CAUSE_MISMATCH, fault_cycle);
     measure_restore(fault_cycle);
     done = u_mem.read_word(32'h8000_FFFC);
-    want = (program_name == "pitch_store") ? 32'h600D_0400 : 32'h600D_0500;
+    want = trace_done_word();
     if (done != want) tb_error($sformatf("done word 0x%08x, expected 0x%08x", done, want));
   endtask
 
@@ -877,10 +896,10 @@
     logic [31:0] cause;
     logic [31:0] instr_idx;
     longint fault_cycle;
-    test_pitch_rollback("pitch_main", "commit", 1'b1, 5690, 8, 256);
+    test_pitch_rollback("pitch_main", "commit", 1'b1, 5968, 8, 256);
     read_fault(cause, instr_idx, fault_cycle);
-    if (instr_idx > 5687) begin
-      tb_error($sformatf("the failed epoch starts at %0d, after the WFI at 5687", instr_idx));
+    if (instr_idx > 5965) begin
+      tb_error($sformatf("the failed epoch starts at %0d, after the WFI at 5965", instr_idx));
     end
   endtask
 
@@ -1255,6 +1274,7 @@
     if (u_seq_pri.image_word(IMG_MSTATUS) != 32'h0 || u_seq_chk.image_word(IMG_MSTATUS) != 32'h0) begin
       tb_error("mstatus differs from the fault-free run");
     end
+    expect_replay_diffs(1);
   endtask
 
   // Both cores hang during re-execution before the replayed device load. With
@@ -1274,9 +1294,11 @@
     bit ar_busy;
     bit aw_busy;
     bit done;
-    configure(8, in_recovery ? 256 : 64, 64);
     sensor = SENSOR_BASE + 32'h600;
-    u_mem.preload_sensor(sensor, 32'h5EC0_0006);
+    declare_latched(sensor, 32'hFFFF_FFFC);
+    u_mem.preload_latched(sensor, 32'h5EC0_0006);
+    set_spec_window(sensor, 32'hFFFF_FFFC);
+    configure(8, in_recovery ? 256 : 64, 64);
     alu_program(ops, 84);
     ops.push_back(op_load(31, sensor));
     alu_program(ops, 100);
@@ -1399,6 +1421,7 @@
     bit store_open;
     bit devload_open;
     bit done;
+    if (program_name != "store_backlog") set_spec_window(LATCHED_BASE, LATCHED_MASK);
     configure(delay, interval);
     u_mem.ready_percent    = 100;
     u_mem.read_latency_max = 2;
@@ -1600,7 +1623,7 @@
       "dr5_stall_irq_d8_i256": test_pitch("pitch_irq", 8, 256, 1'b1);
       "dr5_stall_irq_d32_i16": test_pitch("pitch_irq", 32, 16, 1'b1);
       "pitch_main_rb_commit":  test_pitch_rollback("pitch_main", "commit", 1'b1, 1500, 8, 256);
-      "pitch_main_rb_load":    test_pitch_rollback("pitch_main", "load", 1'b1, 2022, 8, 256);
+      "pitch_main_rb_load":    test_pitch_rollback("pitch_main", "load", 1'b1, 2019, 8, 256);
       "pitch_store_rb_reg":    test_pitch_rollback("pitch_store", "register", 1'b1, 3000, 32, 16);
       "pitch_irq_rb_commit":   test_pitch_rollback("pitch_irq", "commit", 1'b0, 9000, 16, 64);
       "dr10_apply_fault":      test_dr10_apply_fault();

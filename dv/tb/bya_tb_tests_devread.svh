@@ -99,8 +99,10 @@
   // DR-11: apply written in each cycle of a device read's life
   // ==========================================================================
   // One device load per round, each at its own latched register. The apply of
-  // round k is written k / 2 cycles after the load's request and flips the
-  // window over the register, so a held request is classified again.
+  // round k flips the window over the register, so a held request is
+  // classified again. It is started k / 2 cycles after the commit four
+  // instructions ahead of the load, which with the bus's own latency sweeps
+  // it from before the request to after the load's commit.
   task test_dr11_apply(int unsigned delay);
     seq_op_t ops[$];
     int unsigned rounds;
@@ -115,6 +117,7 @@
     bit window_on;
     bit done;
     int round;
+    int unsigned load_index;
     rounds = 2 * (delay + 24);
     reg_addr      = new[rounds];
     request_cycle = new[rounds];
@@ -139,6 +142,7 @@
       ops.push_back(op_alu(21, 32'h1, 20));
       filler(ops, 50);
     end
+    load_index = 30;
     start_program(ops, 1'b0);
     window_on = 1'b0;
     done      = 1'b0;
@@ -149,11 +153,14 @@
         current = -1;
         while (!done) begin
           @(negedge clk);
+          if (pri_commit.valid && pri_commit.last && restore_count == 0 &&
+              (pri_retired() + 4) % 82 == load_index && pri_retired() / 82 == round + 1) begin
+            round = round + 1;
+          end
           for (int k = 0; k < int'(rounds); k++) begin
             if (pri_data_req.valid && !pri_core_in.halt && pri_data_req.addr == reg_addr[k] &&
                 request_cycle[k] < 0) begin
               request_cycle[k] = longint'(cycle);
-              round = k;
             end
             if (axi_arvalid && axi_arready && axi_araddr == reg_addr[k]) begin
               ar_cycle[k] = longint'(cycle);
@@ -171,10 +178,10 @@
       begin
         // Both window states see every offset
         for (int k = 0; k < int'(rounds); k++) begin
-          while (round < k) @(posedge clk);
-          repeat (k / 2) @(posedge clk);
           window_on = !window_on;
           set_spec_window(LATCHED_BASE, LATCHED_MASK, window_on);
+          while (round < k) @(posedge clk);
+          repeat (k / 2) @(posedge clk);
           apb_write(REG_CTRL, CTRL_APPLY);
           apply_cycle[k] = longint'(apb_driver.last_cycle);
           wait_apply_done();

@@ -300,8 +300,9 @@
     wait_quiet(40_000);
     check_end(1, 1'b1);
     read_fault(cause, instr_idx, fault_cycle);
-    if (cause[3:0] != CAUSE_TIMEOUT && cause[3:0] != CAUSE_MISMATCH) begin
-      tb_error($sformatf("fault cause %0d, expected a checker timeout or a mismatch", cause[3:0]));
+    if (cause[3:0] != CAUSE_TIMEOUT && cause[3:0] != CAUSE_DEVREQ) begin
+      tb_error($sformatf("fault cause %0d, expected a checker timeout or a missing checker request",
+                         cause[3:0]));
     end
     if (u_ref.interrupts != 1) tb_error($sformatf("%0d interrupt entries, expected the live wake",
                                                   u_ref.interrupts));
@@ -553,6 +554,79 @@
   endtask
 
   // ==========================================================================
+  // Random device traffic with one fault
+  // ==========================================================================
+  // Latched reads in the window, FIFO pops, clear-on-read status, actuator
+  // writes and memory traffic, with one upset at a random instruction
+  task test_random_devread();
+    seq_op_t ops[$];
+    seq_op_t op;
+    int unsigned delay;
+    int unsigned interval;
+    int unsigned intervals[4];
+    int unsigned count;
+    int unsigned target;
+    int unsigned kind;
+    int unsigned pops;
+    int unsigned roll;
+    int unsigned loads[$];
+    intervals = '{16, 32, 64, 256};
+    delay     = 1 + $urandom % 32;
+    interval  = intervals[$urandom % 4];
+    count     = 400;
+    spec_setup(delay, interval);
+    for (int i = 16; i < 64; i++) u_mem.push_fifo(SEQUENCE_BASE, sequence_value(i));
+    u_mem.ready_percent    = 60 + $urandom % 40;
+    u_mem.read_latency_max = 2 + $urandom % 8;
+    u_mem.device_latency   = $urandom % 20;
+    random_data_init(16);
+    pops = 0;
+    for (int i = 0; i < int'(count); i++) begin
+      roll = $urandom % 100;
+      if (roll < 40) begin
+        op = op_alu(1 + $urandom % 19, $urandom, $urandom % 20);
+      end else if (roll < 55) begin
+        op = op_store(DATA_BASE + 4 * ($urandom % 16), $urandom, random_strobe(), $urandom % 20);
+      end else if (roll < 70) begin
+        op = op_load(1 + $urandom % 19, DATA_BASE + 4 * ($urandom % 16));
+      end else if (roll < 85) begin
+        op = op_load(20 + $urandom % 8, LATCHED_BASE + 4 * ($urandom % 16));
+        loads.push_back(i);
+      end else if (roll < 89 && pops < 60) begin
+        op = op_load(28, SEQUENCE_BASE + 4 * (pops % 64));
+        pops++;
+      end else if (roll < 91) begin
+        op = op_load(29, EVENTS_ADDR);
+      end else if (roll < 95) begin
+        op = op_store(ACTUATOR_BASE + 4 * ($urandom % 4), $urandom, 4'hF, $urandom % 20);
+      end else begin
+        op = op_alu(1 + $urandom % 19, $urandom, $urandom % 20, 1 + $urandom % 10);
+      end
+      ops.push_back(op);
+    end
+    kind   = $urandom % 3;
+    target = 20 + $urandom % (count - 80);
+    case (kind)
+      0: begin
+        while (loads.size() > 1 && loads[0] < target) void'(loads.pop_front());
+        target = loads[0];
+        u_seq_pri.corrupt_address(target, 32'h0000_0100);
+      end
+      1: u_seq_pri.corrupt_commit(target, 32'h0000_0010);
+      default: u_seq_chk.corrupt_commit(target, 32'h0000_0010);
+    endcase
+    $display("tb: random D %0d INTERVAL %0d, fault kind %0d at instruction %0d, %0d pops", delay,
+             interval, kind, target, pops);
+    start_program(ops, 1'b0);
+    wait_quiet(150_000);
+    check_end(1, 1'b1);
+    if (u_mem.fifo_left(SEQUENCE_BASE) != 64 - pops) begin
+      tb_error($sformatf("%0d FIFO entries left after %0d pops", u_mem.fifo_left(SEQUENCE_BASE),
+                         pops));
+    end
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run_test_devread(string name, output bit found);
@@ -574,6 +648,7 @@
       "replay_diff_pending":             test_replay_diff_pending();
       "replay_diff_second_rollback":     test_replay_diff_second_rollback();
       "replay_diff_live_fault":          test_replay_diff_live_fault();
+      "random_devread":                  test_random_devread();
       default:                           found = 1'b0;
     endcase
   endtask

@@ -620,10 +620,13 @@ module bya_tb;
     u_ref.add_latched(base, mask);
   endfunction
 
-  // Shadow registers only; the next apply loads them
+  // Shadow registers only; the next apply loads them. A base is refused with
+  // bits outside the mask in force, so the base is cleared before the mask
+  // changes.
   task set_spec_window(logic [31:0] base, logic [31:0] mask, bit enable = 1'b1);
-    apb_write(REG_SPEC_BASE, {base[31:2], 1'b0, enable});
+    apb_write(REG_SPEC_BASE, 32'h0);
     apb_write(REG_SPEC_MASK, mask);
+    apb_write(REG_SPEC_BASE, {base[31:2], 1'b0, enable});
   endtask
 
   task wait_apply_done();

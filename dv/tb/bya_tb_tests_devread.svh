@@ -143,7 +143,6 @@
       filler(ops, 50);
     end
     load_index = 30;
-    start_program(ops, 1'b0);
     window_on = 1'b0;
     done      = 1'b0;
     round     = -1;
@@ -154,7 +153,7 @@
         while (!done) begin
           @(negedge clk);
           if (pri_commit.valid && pri_commit.last && restore_count == 0 &&
-              (pri_retired() + 4) % 82 == load_index && pri_retired() / 82 == round + 1) begin
+              pri_retired() >= 82 * (round + 1) + load_index - 4) begin
             round = round + 1;
           end
           for (int k = 0; k < int'(rounds); k++) begin
@@ -177,6 +176,7 @@
       end
       begin
         // Both window states see every offset
+        start_program(ops, 1'b0);
         for (int k = 0; k < int'(rounds); k++) begin
           window_on = !window_on;
           set_spec_window(LATCHED_BASE, LATCHED_MASK, window_on);
@@ -184,6 +184,7 @@
           repeat (k / 2) @(posedge clk);
           apb_write(REG_CTRL, CTRL_APPLY);
           apply_cycle[k] = longint'(apb_driver.last_cycle);
+          $display("tb: round %0d apply written at %0d", k, apply_cycle[k]);
           wait_apply_done();
           apb_read(REG_SPEC_BASE + REG_ACTIVE_OFFSET, value);
           if (value[0] != window_on) tb_error($sformatf("round %0d: SPEC_EN %0b after the apply", k,

@@ -511,6 +511,12 @@ module bya_tb;
   longint      devload_wait_cycles;
   longint      devload_request_cycle;
   bit          devload_outstanding;
+  longint      load_request_cycle;
+  bit          load_outstanding;
+  longint      load_issue_min = -1;
+  longint      load_issue_max;
+  longint      window_issue_min = -1;
+  longint      window_issue_max;
   longint      last_commit_cycle;
   longint      first_commit_cycle;
 
@@ -539,6 +545,9 @@ module bya_tb;
           end else if (u_ref.device_class(pri_data_req.addr)) begin
             devload_outstanding   = 1'b1;
             devload_request_cycle = longint'(cycle);
+          end else begin
+            load_outstanding   = 1'b1;
+            load_request_cycle = longint'(cycle);
           end
         end
         if (store_outstanding && pri_core_in.data_rsp_valid) begin
@@ -550,8 +559,21 @@ module bya_tb;
             store_wait_max = longint'(cycle) - store_request_cycle;
           end
         end
+        // Request to AR of loads that wait for nothing, for comparison
+        if (load_outstanding && axi_arvalid && axi_arready && !axi_arprot[2]) begin
+          load_outstanding = 1'b0;
+          if (load_issue_min < 0 || longint'(cycle) - load_request_cycle < load_issue_min) begin
+            load_issue_min = longint'(cycle) - load_request_cycle;
+          end
+          if (longint'(cycle) - load_request_cycle > load_issue_max) begin
+            load_issue_max = longint'(cycle) - load_request_cycle;
+          end
+        end
         if (devload_outstanding && axi_arvalid && axi_arready && u_ref.device_class(axi_araddr)) begin
           devload_outstanding = 1'b0;
+          if (window_issue_min < 0 || longint'(cycle) - devload_request_cycle < window_issue_min) begin
+            window_issue_min = longint'(cycle) - devload_request_cycle;
+          end
           if (longint'(cycle) - devload_request_cycle > 1) begin
             devload_wait_cycles += longint'(cycle) - devload_request_cycle - 1;
           end

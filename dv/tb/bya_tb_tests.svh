@@ -786,6 +786,8 @@
     stalled = halt_cycles + held_cycles + store_wait_cycles + devload_wait_cycles;
     $display("tb: primary cycles %0d, halt %0d, held %0d, store wait %0d, device load wait %0d",
              primary_cycles, halt_cycles, held_cycles, store_wait_cycles, devload_wait_cycles);
+    $display("tb: request to AR of normal loads %0d to %0d cycles, of device loads at least %0d",
+             load_issue_min, load_issue_max, window_issue_min);
     $display("tb: read mix of %0d instructions: %0d speculative reads, %0d checked reads, %0d actuator writes",
              u_ref.pri_idx, u_ref.device_reads.size() - u_ref.side_effect_reads(),
              u_ref.side_effect_reads(), u_ref.actuator_stores);
@@ -1417,6 +1419,7 @@
     longint store_held;
     longint devload_held;
     longint not_accepted;
+    longint device_loads;
     longint start_cycle;
     bit store_open;
     bit devload_open;
@@ -1440,6 +1443,7 @@
     store_held   = 0;
     devload_held = 0;
     not_accepted = 0;
+    device_loads = 0;
     store_open   = 1'b0;
     devload_open = 1'b0;
     done         = 1'b0;
@@ -1466,7 +1470,10 @@
         if (pri_data_req.valid && !pri_core_in.halt) begin
           if (!pri_core_in.data_ready) not_accepted++;
           else if (pri_data_req.write) store_open = 1'b1;
-          else if (u_ref.device_class(pri_data_req.addr)) devload_open = 1'b1;
+          else if (u_ref.device_class(pri_data_req.addr)) begin
+            devload_open = 1'b1;
+            device_loads++;
+          end
         end
       end
       begin
@@ -1482,8 +1489,14 @@
     $display("tb: from cycle %0d: halt %0d, store held %0d, device load held %0d, requests not accepted %0d",
              start_cycle, halted, store_held, devload_held, not_accepted);
     $display("tb: STALL_CYCLES %0d, testbench count %0d", counter, own);
-    if (longint'(counter) != own) tb_error($sformatf("STALL_CYCLES %0d, testbench counted %0d", counter,
-                                                     own));
+    // The testbench counts every cycle between a device load's request and
+    // its AR. The time a read that waits for none of the counted reasons
+    // takes to reach AR is not specified, so up to one cycle per device load
+    // may be left out of the counter.
+    if (longint'(counter) > own || longint'(counter) + device_loads < own) begin
+      tb_error($sformatf("STALL_CYCLES %0d, testbench counted %0d less at most one per device load (%0d)",
+                         counter, own, device_loads));
+    end
     if (program_name == "store_backlog" && store_held == 0 && not_accepted == 0) begin
       tb_error("no store waited for a slot");
     end

@@ -451,6 +451,28 @@
     expect_replay_diffs(0);
   endtask
 
+  // The checker's address is corrupted instead. The primary's log matches the
+  // re-execution, so replay answers every read and there is no difference.
+  task test_replay_match_checker();
+    seq_op_t ops[$];
+    logic [31:0] sample[3];
+    longint fault_cycle;
+    spec_setup(8, 64);
+    replay_program(ops, sample);
+    u_seq_chk.corrupt_address(14, 32'h0000_0100);
+    start_program(ops, 1'b0);
+    wait_quiet(40_000);
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_MISMATCH, fault_cycle);
+    measure_restore(fault_cycle);
+    expect_reads(sample[1] ^ 32'h100, 0, "checker's wrong register");
+    for (int i = 0; i < 3; i++) begin
+      expect_reads(sample[i], 1, "latched sample");
+      expect_register(20 + i, latched_value(sample[i]), "latched sample");
+    end
+    expect_replay_diffs(0);
+  endtask
+
   // The same upset also corrupts an older commit, so the rollback comes while
   // the faulty run's slow read is still pending in the log
   task test_replay_diff_pending();
@@ -647,6 +669,7 @@
       "replay_diff_middle":              test_replay_diff(1);
       "replay_diff_last":                test_replay_diff(2);
       "replay_diff_pending":             test_replay_diff_pending();
+      "replay_match_checker":            test_replay_match_checker();
       "replay_diff_second_rollback":     test_replay_diff_second_rollback();
       "replay_diff_live_fault":          test_replay_diff_live_fault();
       "random_devread":                  test_random_devread();

@@ -117,6 +117,11 @@ module bya_ref_model
   int unsigned   device_loads;
   load_request_t load_request;
 
+  // A restore that escalates never resumes, so its restore point is judged
+  // only once the primary commits again
+  int unsigned   restart_check_idx;
+  bit            restart_check_pending;
+
   // Side-effect-free device ranges, as the device model declares them
   logic [31:0] latched_base  [$];
   logic [31:0] latched_mask  [$];
@@ -331,7 +336,8 @@ module bya_ref_model
     end
     suspects = suspects.find(item) with (item.idx < restart_idx);
     foreach (final_read[idx]) if (idx >= restart_idx) final_read.delete(idx);
-    check_unconfirmed_reads(restart_idx);
+    restart_check_idx     = restart_idx;
+    restart_check_pending = 1'b1;
     pri_idx = restart_idx;
     chk_idx = checker_idx;
     epoch_count  = 0;
@@ -374,6 +380,10 @@ module bya_ref_model
       end
 
       // Primary commits
+      if (pri_commit_i.valid && pri_commit_i.last && restart_check_pending) begin
+        check_unconfirmed_reads(restart_check_idx);
+        restart_check_pending = 1'b0;
+      end
       if (pri_commit_i.valid && pri_commit_i.last) begin
         check_replay(pri_commit_i);
         if (pri_commit_i.trap && pri_commit_i.interrupt) interrupts++;
@@ -522,6 +532,7 @@ module bya_ref_model
     suspects.delete();
     device_reads.delete();
     final_read.delete();
+    restart_check_pending = 1'b0;
     latched_base.delete();
     latched_mask.delete();
     load_request.valid = 1'b0;

@@ -592,7 +592,18 @@ module bya_tb;
 
   task apb_write(logic [11:0] addr, logic [31:0] data, bit expect_error = 1'b0);
     apb_driver.write(addr, data, expect_error);
+    if (!expect_error) note_spec_window(addr, data);
   endtask
+
+  // Software places only side-effect-free registers in the speculative-read
+  // window, so every window a test enables is latched for the reference
+  // model's side-effect checks
+  logic [31:0] spec_mask_written;
+
+  function void note_spec_window(logic [11:0] addr, logic [31:0] data);
+    if (addr == REG_SPEC_MASK) spec_mask_written = data;
+    if (addr == REG_SPEC_BASE && data[0]) u_ref.add_latched({data[31:2], 2'b00}, spec_mask_written);
+  endfunction
 
   task apb_read(logic [11:0] addr, output logic [31:0] data, input bit expect_error = 1'b0);
     apb_driver.read(addr, data, expect_error);

@@ -274,6 +274,8 @@ module bya_tb;
       .cycle_i     (cycle),
       .pri_commit_i(pri_commit),
       .chk_commit_i(chk_commit),
+      .pri_data_req_i(pri_data_req),
+      .pri_core_in_i(pri_core_in),
       .awvalid_i   (axi_awvalid),
       .awready_i   (axi_awready),
       .awaddr_i    (axi_awaddr),
@@ -555,6 +557,12 @@ module bya_tb;
   longint      devload_wait_cycles;
   longint      devload_request_cycle;
   bit          devload_outstanding;
+  longint      load_request_cycle;
+  bit          load_outstanding;
+  longint      load_issue_min = -1;
+  longint      load_issue_max;
+  longint      window_issue_min = -1;
+  longint      window_issue_max;
   longint      last_commit_cycle;
   longint      first_commit_cycle;
 
@@ -583,6 +591,9 @@ module bya_tb;
           end else if (u_ref.device_class(pri_data_req.addr)) begin
             devload_outstanding   = 1'b1;
             devload_request_cycle = longint'(cycle);
+          end else begin
+            load_outstanding   = 1'b1;
+            load_request_cycle = longint'(cycle);
           end
         end
         if (store_outstanding && pri_core_in.data_rsp_valid) begin
@@ -594,8 +605,21 @@ module bya_tb;
             store_wait_max = longint'(cycle) - store_request_cycle;
           end
         end
+        // Request to AR of loads that wait for nothing, for comparison
+        if (load_outstanding && axi_arvalid && axi_arready && !axi_arprot[2]) begin
+          load_outstanding = 1'b0;
+          if (load_issue_min < 0 || longint'(cycle) - load_request_cycle < load_issue_min) begin
+            load_issue_min = longint'(cycle) - load_request_cycle;
+          end
+          if (longint'(cycle) - load_request_cycle > load_issue_max) begin
+            load_issue_max = longint'(cycle) - load_request_cycle;
+          end
+        end
         if (devload_outstanding && axi_arvalid && axi_arready && u_ref.device_class(axi_araddr)) begin
           devload_outstanding = 1'b0;
+          if (window_issue_min < 0 || longint'(cycle) - devload_request_cycle < window_issue_min) begin
+            window_issue_min = longint'(cycle) - devload_request_cycle;
+          end
           if (longint'(cycle) - devload_request_cycle > 1) begin
             devload_wait_cycles += longint'(cycle) - devload_request_cycle - 1;
           end
@@ -614,7 +638,18 @@ module bya_tb;
 
   task apb_write(logic [11:0] addr, logic [31:0] data, bit expect_error = 1'b0);
     apb_driver.write(addr, data, expect_error);
+    if (!expect_error) note_spec_window(addr, data);
   endtask
+
+  // Software places only side-effect-free registers in the speculative-read
+  // window, so every window a test enables is latched for the reference
+  // model's side-effect checks
+  logic [31:0] spec_mask_written;
+
+  function void note_spec_window(logic [11:0] addr, logic [31:0] data);
+    if (addr == REG_SPEC_MASK) spec_mask_written = data;
+    if (addr == REG_SPEC_BASE && data[0]) u_ref.add_latched({data[31:2], 2'b00}, spec_mask_written);
+  endfunction
 
   task apb_read(logic [11:0] addr, output logic [31:0] data, input bit expect_error = 1'b0);
     apb_driver.read(addr, data, expect_error);
@@ -655,6 +690,22 @@ module bya_tb;
     u_mem.device_mask  = dev_mask;
     u_mem.actuator_base = act_base;
     u_mem.actuator_mask = act_mask;
+  endtask
+
+  // Device range whose reads have no side effect, for the device model and
+  // the reference model's side-effect checks
+  function void declare_latched(logic [31:0] base, logic [31:0] mask);
+    u_mem.add_latched(base, mask);
+    u_ref.add_latched(base, mask);
+  endfunction
+
+  // Shadow registers only; the next apply loads them. A base is refused with
+  // bits outside the mask in force, so the base is cleared before the mask
+  // changes.
+  task set_spec_window(logic [31:0] base, logic [31:0] mask, bit enable = 1'b1);
+    apb_write(REG_SPEC_BASE, 32'h0);
+    apb_write(REG_SPEC_MASK, mask);
+    apb_write(REG_SPEC_BASE, {base[31:2], 1'b0, enable});
   endtask
 
   task wait_apply_done();

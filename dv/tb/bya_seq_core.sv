@@ -444,6 +444,10 @@ module bya_seq_core
   function automatic void rewind();
     logic [31:0] pc;
     rewind_count++;
+    while (undo_log.size() != 0 && undo_log[$].instr == retired_count) begin
+      clean_image[undo_log[$].index] = undo_log[$].value;
+      void'(undo_log.pop_back());
+    end
     while (!images_equal()) begin
       if (retired_count == 0) begin
         rewind_failed = 1'b1;

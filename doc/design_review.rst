@@ -9,7 +9,11 @@ The architecture was reviewed before design work by reviewers who had no
 part in it and read only the requirements and the plan. Each finding below
 has a concrete failing case and was accepted. A second reading of the plan
 against the requirements added the findings R2-1 to R2-5, which were worked
-by hand and not run at the time they were raised. The table gives the fix
+by hand and not run at the time they were raised. The revision of the
+device-read rules (the speculative-read window, checked reads after
+confirmation and recoverable replay differences) was read once more by a
+reviewer who had no part in it, which added DR-11 to DR-15. The findings M-1
+to M-4 came from the epoch-protocol Murphi model. The table gives the fix
 and the test or run that covers each finding. A test named here is in the
 test lists of the Makefile, and its present result is in the README's
 known-issues list when it fails.
@@ -17,7 +21,7 @@ known-issues list when it fails.
 2 Findings
 ==========
 
-The findings of both readings are listed in the following table.
+The findings of every reading and of the models are listed in the following table.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -115,13 +119,16 @@ The findings of both readings are listed in the following table.
        address before any comparison. After the rollback the log did not
        match, so one transient ended in safe state.
      - high
-     - A device-class read is issued only after the checker presents the
-       same instruction index, address and size. A difference is an
-       ordinary fault (DEVREQ). A replayed interrupt that the core cannot
-       take is dropped.
+     - A device-class read outside the speculative-read window is a checked
+       read, issued only after its older instructions are confirmed and the
+       checker presents the same instruction index, address and size. A
+       difference is an ordinary fault (DEVREQ). A read inside the window is
+       issued at once and a wrong address is found at the sync point.
      - Store FIFO unit tests ``devreq_mismatch`` and ``devreq_timeout``,
-       top-level tests ``fault_devreq`` and ``r2_1_devread_corrupt``,
-       epoch-protocol Murphi model (case E5).
+       top-level tests ``fault_devreq``, ``r2_1_devread_corrupt``,
+       ``r2_1_devread_corrupt_d32``, ``r2_1_devread_corrupt_window`` and
+       ``r2_1_devread_corrupt_window_d32``, epoch-protocol Murphi model
+       (case E5).
    * - R2-2
      - A later epoch was confirmed in the cycle after an older epoch's
        mismatch, so its delta was merged and the older command was lost.
@@ -176,6 +183,73 @@ The findings of both readings are listed in the following table.
        its replay after a later rollback into a second device read
        (epoch-protocol model, case E6).
      - medium
-     - None yet. The apply must also wait until no device read is in
-       flight. Listed in the README's known issues.
-     - Epoch-protocol Murphi model only.
+     - Taken up by DR-11. The apply holds new device-class requests and
+       halts only once no device read is issued and uncommitted.
+     - Sync controller unit test ``apply_device``, top-level tests
+       ``dr11_apply_devread`` and ``apply_device_read_life``,
+       epoch-protocol Murphi model (cases E6 and E7).
+   * - DR-11
+     - An apply written while a device read is in flight closed and halted
+       the primary, the answered load could not commit under halt, and the
+       apply waited for that commit forever with the watchdog off.
+     - high
+     - From its acceptance an apply holds every device-class request not
+       yet on AR. Older reads are answered and commit, then the epoch is
+       closed and the primary halted. A held request is classified again
+       under the new regions.
+     - Store FIFO unit test ``apply_hold``, sync controller unit test
+       ``apply_device``, top-level tests ``dr11_apply_devread``,
+       ``dr11_apply_devread_d32`` and ``apply_device_read_life``,
+       epoch-protocol Murphi model (case E7).
+   * - DR-12
+     - A WFI wake without a trap was logged after its epoch was confirmed.
+       A rollback of the next epoch started replay at that entry, the
+       restored core had already passed it, and the first difference
+       discarded the whole epoch's entries.
+     - high
+     - Replay starts at the first entry at or after the restored
+       instruction index. Older entries are freed.
+     - Top-level test ``dr12_wfi_wake_replay``, epoch-protocol Murphi
+       model (case E9).
+   * - DR-13
+     - A corrupted tick flag made the faulty run skip a WFI. In replay the
+       correct run slept at the WFI with live interrupts masked and
+       nothing to wake it.
+     - high
+     - A WFI commit with no wake entry at its index and no interrupt entry
+       at the next index is a replay difference, which unmasks live
+       interrupts.
+     - Top-level test ``dr13_skipped_wfi``, epoch-protocol Murphi model
+       (case E12).
+   * - DR-14
+     - A fault sent an ADC select store to RAM, so the following read
+       logged the old channel, and the re-executed read matched its entry
+       and took the wrong channel.
+     - high
+     - A checked read is issued only when every older instruction is
+       confirmed. In replay a device-class store commit while entries
+       remain is a difference.
+     - Top-level tests ``dr14_select_checked`` and
+       ``dr14_select_window``, epoch-protocol Murphi model (cases E8 and
+       E11).
+   * - DR-15
+     - Speculative issue of every device read let a faulty run pop sample
+       FIFOs and clear status registers before detection, and the
+       corrected run read them again.
+     - high
+     - Only reads in the speculative-read window, which software sets over
+       side-effect-free registers, are issued at once. Every other
+       device-class read is a checked read.
+     - Side-effect checks of the device model in every top-level test,
+       top-level tests ``dr15_faulty_older`` and ``dr15_faulty_address``,
+       stall cost in the six ``dr5_stall_*`` tests.
+   * - M-4
+     - An apply written during a restore held the first device-class load
+       after the restore point, which had no log entry, so recovery could
+       not end and the apply could not be accepted (epoch-protocol model,
+       case E13).
+     - high
+     - The hold starts at the apply's acceptance, after recovery and
+       replay have ended.
+     - Epoch-protocol Murphi model (case E13), sync controller unit test
+       ``apply_fault``, top-level test ``dr10_apply_fault``.

@@ -50,6 +50,10 @@ help:
 	@echo "make synth   synthesis of the whole design at the slow corner"
 	@echo "make coverage  line and branch coverage of the RTL, 90% each"
 	@echo "make mutants   deliberate one-line RTL faults against the tests"
+	@echo "make pnr     layout of each unit at both corners, outside CI"
+	@echo "make equiv   equivalence of each routed netlist with its RTL"
+	@echo "make gls     synthesized netlist: one top-level test and a reset check from X"
+	@echo "make test SEEDS=N  adds N seeds of the random fault campaign"
 
 # ============================================================================
 # Lint

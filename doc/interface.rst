@@ -495,6 +495,8 @@ between the re-execution and the log. These are differences:
   commits the recorded instruction instead of a trap entry;
 * a WFI commit with no WFI entry at its index and no interrupt entry at the
   next index;
+* a trap entry for an interrupt that consumes no interrupt entry (live lines
+  are masked, so only a logged line may cause it);
 * a device-class store commit while entries remain.
 
 The faulty run may have diverged before some of its logged entries, so a

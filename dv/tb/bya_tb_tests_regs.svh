@@ -946,6 +946,15 @@
     end
   endtask
 
+  // A request still waiting when an apply is written is held until the load
+  // and classified again there, so neither configuration judges its wait
+  function automatic bit apply_inside(longint request, longint issue);
+    foreach (apply_written[i]) begin
+      if (apply_written[i] >= request && apply_written[i] < issue) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // A speculative read leaves at once, a checked read waits at least D for
   // the checker's request. Loads around an apply are not judged.
   function void check_load_classes(int unsigned min_judged);
@@ -960,7 +969,8 @@
     normal_count  = 0;
     skipped       = 0;
     foreach (devloads[i]) begin
-      if (!cfg_at(devloads[i].request, cfg) || !cfg_at(devloads[i].issue, cfg)) begin
+      if (!cfg_at(devloads[i].request, cfg) || !cfg_at(devloads[i].issue, cfg) ||
+          apply_inside(devloads[i].request, devloads[i].issue)) begin
         skipped++;
         continue;
       end

@@ -1517,6 +1517,7 @@
     longint load_held;
     bit store_open;
     bit load_open;
+    bit load_issuing;
     bit done;
     apply_start(delay, interval);
     u_mem.ready_percent    = 100;
@@ -1543,25 +1544,32 @@
       default: ;
     endcase
     apb_write(REG_CTRL, CTRL_CLR_COUNTERS);
-    own        = 0;
-    halted     = 0;
-    store_held = 0;
-    load_held  = 0;
-    store_open = 1'b0;
-    load_open  = 1'b0;
-    done       = 1'b0;
+    own          = 0;
+    halted       = 0;
+    store_held   = 0;
+    load_held    = 0;
+    store_open   = 1'b0;
+    load_open    = 1'b0;
+    load_issuing = 1'b0;
+    done         = 1'b0;
     fork
+      // The cycle after a speculative read's request is its issue at once,
+      // not a wait, and counts only if the read is still there a cycle later
       while (!done) begin
         @(negedge clk);
         if (store_open && pri_core_in.data_rsp_valid) store_open = 1'b0;
         if (load_open && ((axi_arvalid && !axi_arprot[2]) || pri_core_in.data_rsp_valid)) load_open = 1'b0;
         if (pri_core_in.halt) halted++;
         else if (store_open) store_held++;
-        else if (load_open) load_held++;
-        if (pri_core_in.halt || store_open || load_open) own++;
+        else if (load_open && !load_issuing) load_held++;
+        if (pri_core_in.halt || store_open || (load_open && !load_issuing)) own++;
+        load_issuing = 1'b0;
         if (pri_data_req.valid && pri_core_in.data_ready && !pri_core_in.halt) begin
           if (pri_data_req.write) store_open = 1'b1;
-          else if (u_ref.device_class(pri_data_req.addr)) load_open = 1'b1;
+          else if (u_ref.device_class(pri_data_req.addr)) begin
+            load_open    = 1'b1;
+            load_issuing = spec_read(model_cfg, pri_data_req.addr);
+          end
         end
       end
       begin

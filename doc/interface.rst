@@ -387,6 +387,9 @@ A data request is held by the block while a store waits for a FIFO slot, or
 while a device-class load waits for older device-class stores, for log space,
 for its older instructions to be confirmed, for the checker's matching
 request or for a pending apply. Waits on the AXI bus itself are not counted.
+A checked read, or a request accepted while an apply is pending, is counted
+from the cycle of its acceptance, and any other held request from the next
+cycle. Counting ends in the cycle before the request is issued or answered.
 CLR_COUNTERS clears the counters from CYCLES_LO to REPLAY_DIFFS and
 STATUS[7]. STATUS[7] is set when a replay ends at a difference (section 8).
 A difference in the cycle of a clear is kept. A read of CYCLES_LO latches
@@ -432,8 +435,10 @@ controller and memory path, in that order.
 -------------------
 
 Parameter writes go to shadow registers. Writing CTRL.APPLY sets STATUS.apply
-pending. An apply written during recovery or replay is accepted only once
-both have ended. From its acceptance on, every device-class request that has
+pending. An apply is accepted at the earliest in the second cycle after the
+access phase of its CTRL write, and one written during recovery or replay is
+accepted only once both have ended. A request issued on AR before the
+acceptance is not held. From its acceptance on, every device-class request that has
 not yet been issued on AR, including one already waiting, is held before AR,
 while a device-class read already issued is answered and its load commits.
 The block then closes the open epoch, halts the primary and waits until

@@ -276,10 +276,14 @@ module bya_store_fifo
   // ==========================================================================
   // Device-class load classes
   // ==========================================================================
-  // The window compare is registered at acceptance so that the issue path
-  // carries no second compare. A request held for an apply takes its class
-  // again from the new regions in the cycle the hold falls.
+  // A read in the window with nothing to wait for leaves in its acceptance
+  // cycle. Its window and region compares run side by side on the request
+  // address, so the issue path still holds a single compare. A read that waits
+  // uses the registered window match instead. A request held for an apply
+  // takes its class again from the new regions in the cycle the hold falls.
   logic spec_q;
+  logic spec_now;
+  logic device_push_q;
   logic reclassify;
   logic held_device;
   logic held_spec;
@@ -308,6 +312,17 @@ module bya_store_fifo
   end
 
   assign replay = log_mem_replay_q_i && !replay_over_q;
+
+  // The pending flag of the entries lags a push by two edges, and a load may be
+  // accepted in the cycle after the commit of an older store. A device-class
+  // push in the last cycle therefore holds the read here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) device_push_q <= 1'b0;
+    else device_push_q <= store_push && push_device;
+  end
+
+  assign spec_now = accept_device && request_spec && !replay && !apply_hold && !device_pending_q &&
+                    !device_push_q && !log_mem_full_q_i;
 
   // ==========================================================================
   // Device-class load checks
@@ -371,8 +386,8 @@ module bya_store_fifo
   assign device_ready = device_clear && (spec_q || checked_ready);
   assign held_for_apply = apply_hold && (request_device_state || request_held_state);
 
-  // The acceptance cycle of a read in the window is its compare register,
-  // not a wait, so it is not counted as held.
+  // A read in the window that waits is counted from the cycle after its
+  // acceptance, as any request other than a checked read.
   assign device_held = !flush && ((accept_device && (!request_spec || apply_hold)) ||
                                   request_held_state ||
                                   (request_device_state && !replay && !device_ready));
@@ -382,6 +397,8 @@ module bya_store_fifo
   // Read path
   // ==========================================================================
   logic              data_read;
+  logic              data_device;
+  logic              device_issue;
   logic              data_grant;
   logic              fetch_credit_d;
   logic              fetch_pending;
@@ -393,8 +410,10 @@ module bya_store_fifo
   logic [DATA_W-1:0] read_data;
   logic [DATA_W-1:0] load_data;
 
-  assign data_read = !flush && (request_load || device_ready || accept_load);
-  assign lookup    = data_grant && !request_device_state;
+  assign data_read    = !flush && (request_load || device_ready || accept_load || spec_now);
+  assign data_device  = request_device_state || accept_device;
+  assign device_issue = data_grant && data_device;
+  assign lookup       = data_grant && !data_device;
 
   bya_store_fifo_read u_read (
       .clk_i              (clk_i),
@@ -405,7 +424,7 @@ module bya_store_fifo
       .fetch_accept_i     (fetch_accept),
       .fetch_addr_i       (pri_mem_fetch_req_i.addr),
       .data_read_i        (data_read),
-      .data_device_i      (request_device_state),
+      .data_device_i      (data_device),
       .data_addr_i        (read_addr),
       .data_size_i        (read_size),
       .data_grant_o       (data_grant),
@@ -485,7 +504,8 @@ module bya_store_fifo
     unique case (request_state_q)
       REQ_IDLE: begin
         if (accept_store && !can_reserve) request_state_d = REQ_STORE;
-        else if (accept_device) request_state_d = apply_hold ? REQ_HELD : REQ_DEVICE;
+        else if (accept_device && apply_hold) request_state_d = REQ_HELD;
+        else if (accept_device) request_state_d = data_grant ? REQ_READ : REQ_DEVICE;
         else if (accept_load) request_state_d = data_grant ? REQ_READ : REQ_LOAD;
       end
       REQ_STORE: if (store_rsp) request_state_d = REQ_IDLE;
@@ -523,10 +543,10 @@ module bya_store_fifo
   // ==========================================================================
   always_comb begin
     mem_log_alloc_d_o            = '0;
-    mem_log_alloc_d_o.valid      = data_grant && request_device_state;
-    mem_log_alloc_d_o.size       = request_q.size;
-    mem_log_alloc_d_o.addr       = request_q.addr;
-    mem_log_alloc_d_o.idx        = request_q.idx;
+    mem_log_alloc_d_o.valid      = device_issue;
+    mem_log_alloc_d_o.size       = read_size;
+    mem_log_alloc_d_o.addr       = read_addr;
+    mem_log_alloc_d_o.idx        = request_idle ? sync_mem_pri_idx_q_i : request_q.idx;
 
     mem_log_done_d_o             = '0;
     mem_log_done_d_o.valid       = device_rsp_valid;
@@ -598,7 +618,7 @@ module bya_store_fifo
   always_comb begin
     device_busy_d = mem_sync_status_q_o.device_busy;
     if (beat_last) device_busy_d = 1'b0;
-    if ((data_grant && request_device_state) || replay_rsp) device_busy_d = 1'b1;
+    if (device_issue || replay_rsp) device_busy_d = 1'b1;
     if (flush) device_busy_d = 1'b0;
   end
 

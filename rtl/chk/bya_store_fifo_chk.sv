@@ -365,9 +365,39 @@ module bya_store_fifo_chk
   // ==========================================================================
   // Device reads and replay log
   // ==========================================================================
+  // A device-class store committed in the last cycle is not yet in the
+  // pending flag, so it is tracked here from the commit beat.
+  logic device_commit;
+  logic device_commit_q;
+
+  assign device_commit = store_commit && (in_region(
+      pri_mem_commit_i.mem_addr, cfg_i.dev_base, cfg_i.dev_mask
+  ) || in_region(
+      pri_mem_commit_i.mem_addr, cfg_i.act_base, cfg_i.act_mask
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) device_commit_q <= 1'b0;
+    else device_commit_q <= device_commit;
+  end
+
   a_devread_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_log_alloc_d_o.valid |-> request_device && !device_pending_q && !log_mem_full_q_i);
+      mem_log_alloc_d_o.valid |-> (request_device || accept_device) && !device_pending_q &&
+      !device_commit_q && !log_mem_full_q_i);
+
+  // A read in the window with nothing to wait for leaves in its accept cycle
+  logic accept_in_window;
+
+  assign accept_in_window = in_spec_window(
+      pri_mem_data_req_i.addr, cfg_i.spec_en, cfg_i.spec_base, cfg_i.spec_mask
+  );
+
+  a_spec_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept_device && accept_in_window && !replay && !sync_mem_apply_hold_q_i &&
+      !device_pending_q && !device_commit_q && !log_mem_full_q_i && ar_free && !flush |->
+      data_grant && mem_log_alloc_d_o.valid && !lookup);
 
   // A checked read leaves only with every older instruction confirmed and
   // the checker's request for the same index, address and size. The record
@@ -416,7 +446,7 @@ module bya_store_fifo_chk
 
   a_spec_read_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_log_alloc_d_o.valid |-> spec_q == alloc_in_window);
+      mem_log_alloc_d_o.valid |-> (accept_device || spec_q) == alloc_in_window);
 
   a_wait_confirm :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

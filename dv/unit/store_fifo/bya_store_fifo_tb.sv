@@ -1225,8 +1225,8 @@ module bya_store_fifo_tb
     cfg.spec_mask = 32'hFFFF_FF00;
   endtask
 
-  // A read in the window leaves one cycle after its request, with older
-  // instructions unconfirmed and no checker request at all
+  // A read in the window leaves on AR one cycle after its acceptance, as a
+  // normal load, with older instructions unconfirmed and no checker request
   task automatic test_spec_read();
     int unsigned held_before;
     set_window(DEV_SCRATCH);
@@ -1236,7 +1236,7 @@ module bya_store_fifo_tb
     core_alu();
     held_before = held_cycles;
     core_load(DEV_SCRATCH, 2'd2);
-    check_latency("speculative read AR after primary request", ar_latency, 2);
+    check_latency("speculative read AR after primary request", ar_latency, 1);
     ticks(cfg.delay + DEVREQ_MARGIN + 8);
     check_latency("speculative read held", held_cycles - held_before, 0);
     if (done_count != 1) fail("speculative read not completed toward the log");
@@ -1256,6 +1256,70 @@ module bya_store_fifo_tb
         confirm_all();
       end
     join
+    drain_and_check();
+  endtask
+
+  // A read in the window with nothing to wait for is issued at acceptance
+  // and logged with its own index, address and size. One behind an
+  // unanswered device-class store waits for the B response, and is counted
+  // as held from the cycle after its acceptance until the cycle before issue.
+  task automatic test_spec_at_once();
+    int unsigned held_before;
+    int unsigned alloc_before;
+    int unsigned index;
+    int          write_at;
+    int          read_at;
+    set_window(DEV_SCRATCH);
+    suppress_checker = 1;
+
+    // Nothing to wait for
+    core_alu();
+    core_store(DATA_BASE + 16, 32'h2468_ACE0, 4'hF);
+    core_alu();
+    held_before = held_cycles;
+    // The ALU beat is on the port, so the load is the next instruction
+    index = pri_idx + 1;
+    core_load(DEV_SCRATCH + 2, 2'd1);
+    check_latency("speculative read AR after acceptance", ar_latency, 1);
+    if (last_alloc.addr != DEV_SCRATCH + 2 || last_alloc.size != 2'd1 || last_alloc.idx != index) begin
+      fail($sformatf(
+           "allocation addr %h size %0d idx %0d", last_alloc.addr, last_alloc.size, last_alloc.idx
+           ));
+    end
+    if (last_device_arsize != 3'd1) fail("speculative read not issued at its own size");
+    ticks(3);
+    check_latency("speculative read held", held_cycles - held_before, 0);
+    if (!saw_device_busy) fail("device_busy never asserted for the speculative read");
+    if (status.device_busy) fail("device_busy still set after the load committed");
+
+    // Behind an unconfirmed device-class store
+    core_store(DEV_CTRL, 32'h0000_5678, 4'hF);
+    held_before  = held_cycles;
+    alloc_before = alloc_count;
+    fork
+      core_load(DEV_SCRATCH, 2'd2);
+      begin
+        ticks(10);
+        if (alloc_count != alloc_before) fail("speculative read issued ahead of the store");
+        confirm_all();
+      end
+    join
+    ticks(3);
+    if (ar_latency <= 1) fail("speculative read did not wait for the store");
+    check_latency("waiting speculative read held", held_cycles - held_before, ar_latency - 2);
+    write_at = -1;
+    read_at  = -1;
+    foreach (device_events[i]) begin
+      if (device_events[i].write && device_events[i].addr == DEV_CTRL && write_at < 0) write_at = i;
+      if (!device_events[i].write && device_events[i].addr == DEV_SCRATCH && read_at < 0)
+        read_at = i;
+    end
+    if (write_at < 0 || read_at < 0 || read_at < write_at) begin
+      fail($sformatf("device saw write at %0d and read at %0d", write_at, read_at));
+    end
+    if (fault_count != 0) fail("fault for a speculative read without a checker request");
+    if (saw_wait_confirm) fail("speculative read waited for confirmation");
+    suppress_checker = 0;
     drain_and_check();
   endtask
 
@@ -1561,6 +1625,7 @@ module bya_store_fifo_tb
       "orphan_devload":     test_orphan_devload();
       "safe_state":         test_safe_state();
       "spec_read":          test_spec_read();
+      "spec_at_once":       test_spec_at_once();
       "checked_confirm":    test_checked_confirm();
       "apply_hold":         test_apply_hold();
       "replay_miss":        test_replay_miss();

@@ -55,7 +55,11 @@ if [ "$add" = 0 ]; then
 else
   [ -f "$table" ] || { echo "draw.sh: no table $table to add to" >&2; exit 1; }
   count=$add
-  first_id=$(( $(grep -c -E '^M[0-9]+' "$table") + 1 ))
+  # Ids are never reused, so removed rows count too
+  removed=$(dirname "$table")/removed.tsv
+  last_id=$(cat "$table" "$(test -f "$removed" && echo "$removed" || echo /dev/null)" |
+    awk -F'\t' '/^M[0-9]+\t/ {n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 0}')
+  first_id=$((last_id + 1))
 fi
 
 # Each draw has its own fixed stream, named by the first id it writes

@@ -186,11 +186,14 @@ if [ ${#found[@]} -eq 0 ]; then
 elif [ ${#found[@]} -eq 1 ]; then
   at=${found[0]}
 else
-  # Occurrence in the version of the file at the commit that added the row
+  # Occurrence in the version of the file at the first commit where the row
+  # held its present file and line, so a row placed again by hand keeps its
+  # new place
   drawn_at=""
   if git -C "$root" rev-parse --git-dir > /dev/null 2>&1; then
     for commit in $(git -C "$root" log --reverse --format=%H -- "${table#"$root"/}"); do
-      if git -C "$root" show "$commit:${table#"$root"/}" 2> /dev/null | grep -q "^$id"$'\t'; then
+      if git -C "$root" show "$commit:${table#"$root"/}" 2> /dev/null |
+        awk -F'\t' -v id="$id" -v f="$file" -v n="$line" '$1 == id && $4 == f && $5 == n {hit = 1} END {exit !hit}'; then
         drawn_at=$commit
         break
       fi
@@ -199,6 +202,9 @@ else
   nth=""
   if [ -n "$drawn_at" ]; then
     nth=$(git -C "$root" show "$drawn_at:$file" 2> /dev/null | occurrences | grep -n -x "$line" | cut -d: -f1)
+  elif printf '%s\n' "${found[@]}" | grep -q -x "$line"; then
+    # Placed by hand and not yet committed: the line column names it
+    nth=$(printf '%s\n' "${found[@]}" | grep -n -x "$line" | cut -d: -f1)
   fi
   if [ -z "$nth" ] || [ "$nth" -gt ${#found[@]} ]; then
     set_result line-ambiguous ""

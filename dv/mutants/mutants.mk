@@ -12,11 +12,15 @@ MUTANT_MAX_WAIVED := 2
 # A list of row ids narrows a run to those rows, for example MUTANT_IDS="M07 M21"
 MUTANT_IDS     ?=
 
+# Rows run side by side, each running its tests MUTANT_ROW_JOBS at a time
+MUTANT_PARALLEL ?= $(JOBS)
+MUTANT_ROW_JOBS ?= 1
+
 # The simulator runs the mutants; set MUTANT_SIM= to build each with Verilator
 MUTANT_SIM     ?= 1
 MUTANT_SIM_ENV  = $(if $(MUTANT_SIM),MUTANT_SIM_RUN='$(call SIM_RUN,{top},{seed})' \
                   MUTANT_SIM_CHECK='$(call SIM_CHECK,{top})')
-MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' JOBS=$(JOBS) KNOWN=$(KNOWN) \
+MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' KNOWN=$(KNOWN) \
                   MUTANT_VL_BUILD_FLAGS='$(VL_BUILD_FLAGS)' MUTANT_VL_RUN_FLAGS='$(VL_RUN_FLAGS)'
 
 .PHONY: mutants mutants-report mutants-locate
@@ -24,21 +28,31 @@ MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' JOBS=$(JOBS) KNOWN=
 # ============================================================================
 # Runs and verdict
 # ============================================================================
-# Every row of the chosen units runs, in order, on its own copy. A survivor
-# fails the target unless waivers.txt names it with a reason, and a wall-clock
-# time-out fails it too, because it decides nothing.
+# The baseline of every bench that a chosen row needs runs first, the
+# benches side by side. The rows then run MUTANT_PARALLEL at a time, each on
+# its own copy. A survivor fails the target unless waivers.txt names it with
+# a reason, and a wall-clock time-out fails it too, because it decides nothing.
 mutants:
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no table $(MUTANT_TABLE)"; exit 1; }
-	@rm -rf $(BUILD)/mutants/base_*
+	@rm -rf $(BUILD)/mutants/base_* $(BUILD)/mutants/rows
+	@mkdir -p $(BUILD)/mutants/rows
 	@ids=$$(awk -F'\t' -v units=" $(MUTANT_UNITS) " '/^M[0-9]+\t/ && index(units, " " $$2 " ") {print $$1}' \
 	  $(MUTANT_TABLE)); \
 	[ -z "$(MUTANT_IDS)" ] || ids=$$(for id in $$ids; do case " $(MUTANT_IDS) " in *" $$id "*) echo $$id ;; esac; done); \
 	[ -n "$$ids" ] || { echo "mutants: no rows for units $(MUTANT_UNITS)"; exit 1; }; \
-	rc=0; \
-	for id in $$ids; do \
-	  $(MUTANT_ENV) dv/mutants/run.sh $$id --table $(MUTANT_TABLE) --build $(BUILD) || rc=1; \
+	benches=$$(for id in $$ids; do dv/mutants/run.sh $$id --bench --table $(MUTANT_TABLE); done | sort -u | grep -v -x none); \
+	export $(MUTANT_ENV); rc=0; pids=""; \
+	for bench in $$benches; do \
+	  JOBS=$(JOBS) dv/mutants/run.sh base $$bench --build $(BUILD) \
+	    > $(BUILD)/mutants/rows/base_$$bench.txt 2>&1 & pids="$$pids $$!"; \
 	done; \
-	[ $$rc = 0 ] || { echo "mutants: a run could not finish"; exit 1; }
+	for pid in $$pids; do wait $$pid || rc=1; done; \
+	cat $(BUILD)/mutants/rows/base_*.txt 2> /dev/null; \
+	[ $$rc = 0 ] || { echo "mutants: a baseline could not run"; exit 1; }; \
+	printf '%s\n' $$ids | JOBS=$(MUTANT_ROW_JOBS) xargs -P $(MUTANT_PARALLEL) -n 1 sh -c \
+	  'dv/mutants/run.sh "$$1" --table $(MUTANT_TABLE) --build $(BUILD) > $(BUILD)/mutants/rows/$$1.txt 2>&1 \
+	     || echo fail > $(BUILD)/mutants/rows/$$1.failed; cat $(BUILD)/mutants/rows/$$1.txt' row; \
+	! ls $(BUILD)/mutants/rows/*.failed > /dev/null 2>&1 || { echo "mutants: a run could not finish"; exit 1; }
 	@$(MAKE) --no-print-directory mutants-report
 
 # Where each row's line stands now; moved and vanished lines are listed

@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : apply one mutant to a copy and run its tests
 # ============================================================================
-# Usage: run.sh ID | base BENCH [--table FILE] [--build DIR] [--remove REASON] [--locate]
+# Usage: run.sh ID | base BENCH [--table FILE] [--build DIR] [--remove REASON] [--locate] [--bench]
 set -uo pipefail
 shopt -u patsub_replacement 2> /dev/null || true
 export LC_ALL=C
@@ -20,12 +20,14 @@ table=dv/mutants/mutants.tsv
 build=build
 remove_reason=""
 locate_only=0
+bench_only=0
 while [ $# -gt 0 ]; do
   case $1 in
     --table) table=$2; shift 2 ;;
     --build) build=$2; shift 2 ;;
     --remove) remove_reason=$2; shift 2 ;;
     --locate) locate_only=1; shift ;;
+    --bench) bench_only=1; shift ;;
     *) echo "run.sh: unknown argument $1" >&2; exit 2 ;;
   esac
 done
@@ -138,16 +140,22 @@ IFS=$'\x1f' read -r _ unit _ file line old new test _ <<< "${row//$'\t'/$'\x1f'}
 
 # Record a result, or move the row to removed.tsv when it does not build or
 # when it is removed by hand
+# Rows run in parallel, so every write to the table holds its lock
 set_result() {
   local result=$1 caught=$2 tmp
   [ $locate_only = 0 ] || return 0
+  exec {lock}> "$table.lock"
+  flock "$lock"
   tmp=$(mktemp)
   awk -F'\t' -v OFS='\t' -v id="$id" -v r="$result" -v t="$caught" \
     '$1 == id {$8 = t; $9 = r} {print}' "$table" > "$tmp" && cat "$tmp" > "$table"
   rm -f "$tmp"
+  exec {lock}>&-
 }
 remove_row() {
   local reason=$1 removed tmp
+  exec {lock}> "$table.lock"
+  flock "$lock"
   removed=$(dirname "$table")/removed.tsv
   [ -f "$removed" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\treason\n' > "$removed"
   awk -F'\t' -v OFS='\t' -v id="$id" -v why="$reason" '$1 == id {$8 = why; NF = 8; print}' \
@@ -155,7 +163,16 @@ remove_row() {
   tmp=$(mktemp)
   awk -F'\t' -v id="$id" '$1 != id' "$table" > "$tmp" && cat "$tmp" > "$table"
   rm -f "$tmp"
+  exec {lock}>&-
 }
+
+# Bench that the row runs on, or none for a row closed by equivalence
+if [ $bench_only = 1 ]; then
+  if [[ $test == equiv:* || $test == miter:* ]]; then echo none
+  elif [ -n "$test" ]; then echo "${test%%:*}"
+  else bench_of "$unit"; fi
+  exit 0
+fi
 
 # A row leaves the table only by hand, with the reason
 if [ -n "$remove_reason" ]; then
@@ -221,7 +238,16 @@ if [ $locate_only = 1 ]; then
   exit 0
 fi
 
-# A row proved equivalent is proved again on the current RTL
+# A row proved equivalent is proved again on the current RTL, by the
+# structural passes or by its miter harness
+if [[ $test == miter:* ]]; then
+  if "$root/dv/mutants/equiv_miter.sh" "$id" --table "$table" --build "$build"; then
+    set_result equivalent "$test"
+    exit 0
+  fi
+  set_result not-equivalent "$test"
+  exit 0
+fi
 if [[ $test == equiv:* ]]; then
   if "$root/dv/mutants/equiv.sh" "$id" --table "$table" --build "$build" --record; then
     exit 0

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# ============================================================================
+# equiv_miter.sh : prove a mutant equivalent with a miter harness and PDR
+# ============================================================================
+# Usage: equiv_miter.sh ID [--table FILE] [--build DIR]
+set -uo pipefail
+shopt -u patsub_replacement 2> /dev/null || true
+export LC_ALL=C
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+
+id=$1
+shift
+table=dv/mutants/mutants.tsv
+build=build
+while [ $# -gt 0 ]; do
+  case $1 in
+    --table) table=$2; shift 2 ;;
+    --build) build=$2; shift 2 ;;
+    *) echo "equiv_miter.sh: unknown argument $1" >&2; exit 2 ;;
+  esac
+done
+case $build in /*) ;; *) build=$root/$build ;; esac
+case $table in /*) ;; *) table=$root/$table ;; esac
+
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "$row" ] || { echo "equiv_miter.sh: no row $id in $table" >&2; exit 1; }
+IFS=$'\x1f' read -r _ _ _ file _ _ new _ _ <<< "${row//$'\t'/$'\x1f'}"
+top=$(awk '/^module / {print $2; exit}' "$file")
+harness=dv/mutants/${top}_equiv.sv
+[ -f "$harness" ] || { echo "equiv_miter.sh: no harness $harness" >&2; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Mutated copy under its own module name
+# ----------------------------------------------------------------------------
+at=$(dv/mutants/run.sh "$id" --locate --table "$table" --build "$build" | awk -v id="$id" '$1 == id && $2 == "at" {print $3}')
+at=${at##*:}
+[ -n "$at" ] || { echo "equiv_miter.sh: $id has no line to mutate" >&2; exit 1; }
+dir=$build/mutants/${id}_miter
+rm -rf "$dir"
+mkdir -p "$dir"
+NEW_TEXT=$new awk -v n="$at" 'FNR == n { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"]; next } { print }' \
+  "$file" | sed "s/^module $top\$/module ${top}_mutant/" > "$dir/${top}_mutant.sv"
+cmp -s "$file" "$dir/${top}_mutant.sv" && { echo "equiv_miter.sh: $id changed nothing" >&2; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Proof
+# ----------------------------------------------------------------------------
+# Registers without a reset start at zero in both copies, so that only the
+# mutated line can tell them apart. PDR finds the invariant by itself.
+files=$(ls rtl/*_pkg.sv rtl/bya_*.sv | awk '!seen[$0]++' | grep -v -x "rtl/bya_dcls.sv")
+{
+  printf '[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n'
+  printf 'read_slang --top %s_equiv' "$top"
+  for f in $files "$dir/${top}_mutant.sv" "$harness"; do printf ' %s' "$(basename "$f")"; done
+  printf '\nprep -top %s_equiv\nmemory_map\nopt_clean\nasync2sync\nsetundef -zero -init\n\n[files]\n' "$top"
+  for f in $files "$dir/${top}_mutant.sv" "$harness"; do
+    case $f in /*) echo "$f" ;; *) echo "$root/$f" ;; esac
+  done
+} > "$dir/equiv.sby"
+(cd "$dir" && timeout "${EQUIV_TIMEOUT:-1200}" sby -f equiv.sby > sby.log 2>&1)
+if grep -q 'DONE (PASS' "$dir/sby.log"; then
+  echo "$id equivalent (${top}, miter)"
+  exit 0
+fi
+echo "$id not proved equivalent by the miter ($top), see $dir/sby.log"
+exit 1

@@ -79,13 +79,13 @@ coverage: coverage-build $(TOP_TESTS)
 	@rc=0; \
 	python3 -c "$$COVERAGE_SUMMARY" $(COV_DIR)/merged.info $(COV_WAIVERS) $(COV_RTL_PREFIX) \
 	  $(COV_SKIP_PREFIX) $(COV_MIN) | tee $(COV_DIR)/summary.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
-	python3 -c "$$COVER_POINT_SUMMARY" $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top \
+	python3 -c "$$COVER_POINT_SUMMARY" $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top $(COV_WAIVERS) \
 	  | tee $(COV_DIR)/cover_points.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
 	exit $$rc
 
 # Cover points of the test plan alone, from the logs of the last run
 coverage-points:
-	@python3 -c "$$COVER_POINT_SUMMARY" $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top
+	@python3 -c "$$COVER_POINT_SUMMARY" $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top $(COV_WAIVERS)
 
 # ----------------------------------------------------------------------------
 # Summary of the lcov data, RTL files only
@@ -103,7 +103,7 @@ problems = []
 if os.path.exists(waiver_file):
     for number, text in enumerate(open(waiver_file), 1):
         text = text.strip()
-        if not text or text.startswith("#"):
+        if not text or text.startswith("#") or text.startswith("cover "):
             continue
         fields = text.split(None, 2)
         match = re.fullmatch(r"(\d+)(?:-(\d+))?", fields[1]) if len(fields) > 1 else None
@@ -193,9 +193,19 @@ export COVERAGE_SUMMARY
 define COVER_POINT_SUMMARY
 import os, re, sys
 
-runs, logdir = sys.argv[1:3]
+runs, logdir, waiver_file = sys.argv[1:4]
 totals = {}
 problems = []
+
+# Points that no legal stimulus can reach, each with its reason
+waived = {}
+for number, text in enumerate(open(waiver_file), 1):
+    fields = text.strip().split(None, 2)
+    if fields and fields[0] == "cover":
+        if len(fields) < 3:
+            problems.append("%s:%d: a cover waiver needs the point and a reason" % (waiver_file, number))
+        else:
+            waived[fields[1]] = fields[2]
 passed = 0
 for text in open(runs):
     match = re.match(r"^cov-top PASS (\S+) seed (\S+)$$", text.strip())
@@ -218,10 +228,18 @@ width = max([len(name) for name in totals] + [10])
 print("%-*s %10s" % (width, "cover point", "hits"))
 for name in sorted(totals):
     print("%-*s %10d" % (width, name, totals[name]))
-missed = sorted(name for name in totals if totals[name] == 0)
+missed = sorted(name for name in totals if totals[name] == 0 and name not in waived)
 for name in missed:
     problems.append("cover point %s is not hit" % name)
-print("cover points: %d of %d hit over %d passing runs" % (len(totals) - len(missed), len(totals), passed))
+for name in sorted(waived):
+    if name not in totals:
+        problems.append("waived cover point %s is not in the runs" % name)
+    elif totals[name]:
+        problems.append("waived cover point %s is hit %d times; remove its waiver" % (name, totals[name]))
+    else:
+        print("cover points: %s waived: %s" % (name, waived[name]))
+hit = sum(1 for name in totals if totals[name])
+print("cover points: %d of %d hit, %d waived, over %d passing runs" % (hit, len(totals), len(waived), passed))
 for problem in problems:
     print("coverage: " + problem)
 print("cover points: %s" % ("FAIL" if problems else "PASS"))

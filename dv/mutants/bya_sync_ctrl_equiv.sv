@@ -168,13 +168,15 @@ module bya_sync_ctrl_equiv
   // Legal inputs and the miter
   // ==========================================================================
   // The INTERVAL register refuses values outside 16 to 65,536, so the copy
-  // that reaches the controller stays in that range.
+  // that reaches the controller stays in that range. A halted core presents
+  // no commit beat.
   logic init_q = 1'b1;
 
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb begin
     if (init_q) assume (!rst_ni);
+    if (pri_halt_q) assume (!pri_sync_commit_i.valid);
     assume (cfg_i.interval >= ICOUNT_W'(16) && cfg_i.interval <= ICOUNT_W'(65536));
     if (!init_q) assert (gold == gate);
   end

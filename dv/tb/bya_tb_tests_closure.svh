@@ -163,6 +163,33 @@
   endtask
 
   // ==========================================================================
+  // Replay log filled by reads in the speculative window
+  // ==========================================================================
+  // Reads in the window force no close, so back-to-back sensor reads fill
+  // the log up to its high-water mark. With a long D the epochs behind the
+  // high-water close keep their entries until they are confirmed, which may
+  // fill the log and hold a read for log space.
+  task test_log_spec_fill(int unsigned delay);
+    seq_op_t ops[$];
+    u_mem.read_latency_min = 1;
+    u_mem.read_latency_max = 1;
+    u_mem.device_latency   = 0;
+    u_mem.ready_percent    = 100;
+    u_mem.valid_percent    = 100;
+    apb_write(REG_SPEC_MASK, 32'hFFFF_FF00);
+    apb_write(REG_SPEC_BASE, SENSOR_BASE | 32'h1);
+    configure(delay, 65536);
+    for (int i = 0; i < 600; i++) ops.push_back(op_load(1 + i % 30, SENSOR_BASE + 32'(4 * (i % 32))));
+    alu_program(ops, 20);
+    start_program(ops, 1'b0);
+    wait_quiet(200_000);
+    check_end();
+    if (u_ref.device_reads.size() != 600) begin
+      tb_error($sformatf("%0d device reads on AXI, expected 600", u_ref.device_reads.size()));
+    end
+  endtask
+
+  // ==========================================================================
   // Store waiting for a slot in an open epoch
   // ==========================================================================
   // Writes drain slowly, so the FIFO fills with confirmed stores and stores
@@ -202,6 +229,8 @@
       "rb_ecc_then_merge_w40": test_rb_ecc_then_merge(40);
       "log_high_water":        test_log_high_water();
       "store_wait_close":      test_store_wait_close();
+      "log_spec_fill_d8":      test_log_spec_fill(8);
+      "log_spec_fill_d32":     test_log_spec_fill(32);
       default:                 found = 1'b0;
     endcase
   endtask

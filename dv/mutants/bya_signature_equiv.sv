@@ -5,18 +5,18 @@
 module bya_signature_equiv
   import bya_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input bya_commit_beat_t    pri_sig_commit_i,
-    input bya_commit_beat_t    chk_sig_commit_i,
-    input bya_close_t          sync_sig_close_d_i,
-    input logic [RETRY_W-1:0]  rcv_budget_i,
-    input logic [WINDOW_W-1:0] rcv_window_i,
-    input logic                rcv_pri_halt_i,
-    input bya_fault_t          rcv_sync_fault_i,
-    input bya_fault_t          rcv_mem_fault_i,
-    input logic                rcv_restore_done_i,
-    input logic                rcv_ecc_fatal_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input bya_commit_beat_t                pri_sig_commit_i,
+    input bya_commit_beat_t                chk_sig_commit_i,
+    input bya_close_t                      sync_sig_close_d_i,
+    input logic             [ RETRY_W-1:0] rcv_budget_i,
+    input logic             [WINDOW_W-1:0] rcv_window_i,
+    input logic                            rcv_pri_halt_i,
+    input bya_fault_t                      rcv_sync_fault_i,
+    input bya_fault_t                      rcv_mem_fault_i,
+    input logic                            rcv_restore_done_i,
+    input logic                            rcv_ecc_fatal_i
 );
 
   // ==========================================================================

@@ -5,30 +5,30 @@
 module bya_sync_ctrl_equiv
   import bya_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input bya_cfg_t         cfg_i,
-    input bya_commit_beat_t pri_sync_commit_i,
-    input bya_core_in_t     pri_core_in_i,
-    input bya_commit_beat_t sig_sync_pri_commit_q_i,
-    input bya_commit_beat_t sig_sync_chk_commit_q_i,
-    input bya_epoch_event_t sig_sync_confirm_q_i,
-    input bya_epoch_event_t sig_sync_chk_close_q_i,
-    input bya_mem_status_t  mem_sync_status_q_i,
-    input logic             log_sync_high_water_q_i,
-    input logic             log_sync_irq_halt_d_i,
-    input logic             log_sync_replay_q_i,
-    input logic             ckpt_sync_merge_busy_q_i,
-    input logic             rcv_sync_apply_req_q_i,
-    input logic [RETRY_W-1:0]  rcv_budget_i,
-    input logic [WINDOW_W-1:0] rcv_window_i,
-    input logic             rcv_pri_halt_i,
-    input bya_fault_t       rcv_sig_fault_i,
-    input bya_fault_t       rcv_sync_fault_i,
-    input bya_fault_t       rcv_mem_fault_i,
-    input logic             rcv_confirm_i,
-    input logic             rcv_restore_done_i,
-    input logic             rcv_ecc_fatal_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input bya_cfg_t                        cfg_i,
+    input bya_commit_beat_t                pri_sync_commit_i,
+    input bya_core_in_t                    pri_core_in_i,
+    input bya_commit_beat_t                sig_sync_pri_commit_q_i,
+    input bya_commit_beat_t                sig_sync_chk_commit_q_i,
+    input bya_epoch_event_t                sig_sync_confirm_q_i,
+    input bya_epoch_event_t                sig_sync_chk_close_q_i,
+    input bya_mem_status_t                 mem_sync_status_q_i,
+    input logic                            log_sync_high_water_q_i,
+    input logic                            log_sync_irq_halt_d_i,
+    input logic                            log_sync_replay_q_i,
+    input logic                            ckpt_sync_merge_busy_q_i,
+    input logic                            rcv_sync_apply_req_q_i,
+    input logic             [ RETRY_W-1:0] rcv_budget_i,
+    input logic             [WINDOW_W-1:0] rcv_window_i,
+    input logic                            rcv_pri_halt_i,
+    input bya_fault_t                      rcv_sig_fault_i,
+    input bya_fault_t                      rcv_sync_fault_i,
+    input bya_fault_t                      rcv_mem_fault_i,
+    input logic                            rcv_confirm_i,
+    input logic                            rcv_restore_done_i,
+    input logic                            rcv_ecc_fatal_i
 );
 
   // ==========================================================================
@@ -77,8 +77,8 @@ module bya_sync_ctrl_equiv
     logic            mem_apply_hold;
   } sync_out_t;
 
-  sync_out_t gold;
-  sync_out_t gate;
+  sync_out_t    gold;
+  sync_out_t    gate;
 
   // The primary's halt is the registered halt of the controller, as in the
   // stagger line, which resets its primary register to zero

@@ -1,0 +1,131 @@
+// ============================================================================
+// bya_replay_log_replay_equiv.sv : replay stage and its mutant side by side
+// ============================================================================
+
+module bya_replay_log_replay_equiv
+  import bya_pkg::*;
+  import bya_replay_log_pkg::*;
+#(
+    parameter int unsigned PTR_W = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [IRQ_W-1:0] irq_i,
+    input bya_cfg_t cfg_i,
+    input bya_commit_beat_t beat_i,
+    input bya_instr_idx_t beat_idx_i,
+    input logic flush_i,
+    input logic armed_q_i,
+    input logic irq_mask_q_i,
+    input logic [PTR_W:0] start_i,
+    input logic [PTR_W:0] end_q_i,
+    input logic wr_i,
+    input logic pend_valid_q_i,
+    input logic pend_done_q_i,
+    input logic [PTR_W:0] pend_ptr_q_i,
+    input bya_log_entry_t pend_entry_q_i,
+    input logic pend_fill_i,
+    input bya_devread_done_t done_i,
+    input logic [LOG_RAM_W-1:0] ram_rdata_i,
+    input bya_devread_alloc_t req_i
+);
+
+  // ==========================================================================
+  // Outputs of both copies
+  // ==========================================================================
+  typedef struct packed {
+    logic rd_o;
+    logic [PTR_W-1:0] rd_addr_o;
+    logic consume_o;
+    logic drop_o;
+    logic beat_diff_o;
+    logic diff_o;
+    bya_replay_rsp_t rsp_q_o;
+    logic [IRQ_W-1:0] irq_o;
+    logic halt_o;
+  } replay_out_t;
+
+  replay_out_t gold;
+  replay_out_t gate;
+
+  bya_replay_log_replay #(
+      .PTR_W(PTR_W)
+  ) u_gold (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .irq_i(irq_i),
+      .cfg_i(cfg_i),
+      .beat_i(beat_i),
+      .beat_idx_i(beat_idx_i),
+      .flush_i(flush_i),
+      .armed_q_i(armed_q_i),
+      .irq_mask_q_i(irq_mask_q_i),
+      .start_i(start_i),
+      .end_q_i(end_q_i),
+      .wr_i(wr_i),
+      .pend_valid_q_i(pend_valid_q_i),
+      .pend_done_q_i(pend_done_q_i),
+      .pend_ptr_q_i(pend_ptr_q_i),
+      .pend_entry_q_i(pend_entry_q_i),
+      .pend_fill_i(pend_fill_i),
+      .done_i(done_i),
+      .ram_rdata_i(ram_rdata_i),
+      .req_i(req_i),
+      .rd_o(gold.rd_o),
+      .rd_addr_o(gold.rd_addr_o),
+      .consume_o(gold.consume_o),
+      .drop_o(gold.drop_o),
+      .beat_diff_o(gold.beat_diff_o),
+      .diff_o(gold.diff_o),
+      .rsp_q_o(gold.rsp_q_o),
+      .irq_o(gold.irq_o),
+      .halt_o(gold.halt_o)
+  );
+
+  bya_replay_log_replay_mutant #(
+      .PTR_W(PTR_W)
+  ) u_gate (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .irq_i(irq_i),
+      .cfg_i(cfg_i),
+      .beat_i(beat_i),
+      .beat_idx_i(beat_idx_i),
+      .flush_i(flush_i),
+      .armed_q_i(armed_q_i),
+      .irq_mask_q_i(irq_mask_q_i),
+      .start_i(start_i),
+      .end_q_i(end_q_i),
+      .wr_i(wr_i),
+      .pend_valid_q_i(pend_valid_q_i),
+      .pend_done_q_i(pend_done_q_i),
+      .pend_ptr_q_i(pend_ptr_q_i),
+      .pend_entry_q_i(pend_entry_q_i),
+      .pend_fill_i(pend_fill_i),
+      .done_i(done_i),
+      .ram_rdata_i(ram_rdata_i),
+      .req_i(req_i),
+      .rd_o(gate.rd_o),
+      .rd_addr_o(gate.rd_addr_o),
+      .consume_o(gate.consume_o),
+      .drop_o(gate.drop_o),
+      .beat_diff_o(gate.beat_diff_o),
+      .diff_o(gate.diff_o),
+      .rsp_q_o(gate.rsp_q_o),
+      .irq_o(gate.irq_o),
+      .halt_o(gate.halt_o)
+  );
+
+  // ==========================================================================
+  // Miter
+  // ==========================================================================
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb begin
+    if (init_q) assume (!rst_ni);
+    if (!init_q) assert (gold == gate);
+  end
+
+endmodule

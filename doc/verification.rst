@@ -42,10 +42,10 @@ of lines or of branches. Every excluded line is listed in
 matches a coverage point fails the target.
 
 The figures of the last run are given in the following table. That run
-left out the store FIFO's unit bench, whose build stopped on the new
-``miss`` field of the replay response, so its figures come from the
-118 passing top-level tests and the 31 unit tests of the sync controller.
-The package files hold no counted line of their own.
+merged the 161 passing top-level tests and the 66 unit tests of the sync
+controller and the store FIFO. Ten top-level tests failed and were left out
+of the merge (section 2.3). The package files hold no counted line of their
+own.
 
 .. table:: Line and branch coverage (make coverage)
 
@@ -54,30 +54,33 @@ The package files hold no counted line of their own.
    =============================== ============ ============ ========
    bya_crc64.sv                    3/3          1/1          26
    bya_dcls.sv                     4/4          0/0          0
-   bya_ram_sp.sv                   6/6          4/4          0
-   bya_recovery_regs.sv            190/190      32/32        0
-   bya_recovery_seq.sv             74/74        31/31        6
-   bya_replay_log.sv               232/232      84/85        0
-   bya_signature.sv                100/100      50/50        0
+   bya_recovery_regs.sv            214/214      34/34        0
+   bya_recovery_seq.sv             72/72        31/31        5
+   bya_replay_log.sv               50/50        16/16        0
+   bya_replay_log_record.sv        82/82        30/30        0
+   bya_replay_log_replay.sv        100/103      40/41        0
+   bya_signature.sv                105/105      47/47        0
    bya_stagger.sv                  54/54        20/20        2
    bya_state_ckpt.sv               79/79        51/51        6
-   bya_state_ckpt_restore.sv       61/65        28/31        0
-   bya_store_fifo.sv               101/101      46/46        0
-   bya_store_fifo_drain.sv         25/25        12/12        0
-   bya_store_fifo_entries.sv       80/80        39/39        0
-   bya_store_fifo_fwd.sv           17/17        6/6          0
-   bya_store_fifo_read.sv          54/54        40/40        0
-   bya_sync_ctrl.sv                174/174      211/211      0
-   Total                           1254/1258    655/659      40
-   Total, per cent                 99.7 %       99.4 %
+   bya_state_ckpt_restore.sv       65/65        30/31        0
+   bya_store_fifo.sv               120/120      160/160      0
+   bya_store_fifo_drain.sv         25/25        31/31        0
+   bya_store_fifo_entries.sv       80/80        100/100      0
+   bya_store_fifo_fwd.sv           17/17        19/19        0
+   bya_store_fifo_read.sv          54/54        76/76        0
+   bya_sync_ctrl.sv                184/184      222/222      0
+   macro/fakeram_256x128.sv        6/6          4/4          0
+   Total                           1314/1317    912/914      39
+   Total, per cent                 99.8 %       99.8 %
    =============================== ============ ============ ========
 
 The waived points are the elaboration-time functions of the CRC and the
 reset image, the clamp of a D of zero, which the DELAY register refuses,
-the default arm of the recovery sequencer's state case and its fault for a
-restore that overruns its bound. The points left open are the restore
-sequencer's wait for a merge that is still pending when a restore starts,
-which no test has yet produced, and one arm in the replay log.
+and the recovery sequencer's fault for a restore that overruns its bound.
+The points left open are the replay stage's update of a slot whose device
+read is answered while the entry waits in the slot, and the restore
+sequencer's wait for a merge that is still pending when a restore starts.
+No test has yet produced either.
 
 2.2 Cover points
 ----------------
@@ -115,20 +118,60 @@ listed in the following table.
    replay_difference                 A replay ends at a difference
    ================================= =============================================================
 
-In the last run 86 of the 99 points were hit. The points not hit fall into
-two groups:
+In the last run 94 of the 99 points were hit. Every point of the
+speculative-read window, the checked reads and the replay differences is
+hit, with their registers (SPEC_BASE, SPEC_MASK, their active copies and
+REPLAY_DIFFS). Three points cannot be reached by any legal stimulus. They
+stay in the cover module and are waived by name in
+``dv/coverage_waivers.txt``, and a waived point that is hit fails the
+target, so that its waiver is removed. The three are:
 
-* the speculative-read window, checked reads, replay differences and their
-  registers (SPEC_BASE, SPEC_MASK, their active copies and REPLAY_DIFFS),
-  which this version of the design does not have yet;
-* a full replay log, a store that waits for a slot while its epoch holds
-  instructions, and a device read that waits for log space. The high-water
-  marks of 48 store entries and 192 log entries close every epoch that
-  holds an instruction, and at most three epochs may be unconfirmed, so the
-  log cannot reach 256 entries and the store FIFO is only full of confirmed
-  stores. The closure test ``store_wait_close`` holds the FIFO full behind
-  ALU instructions and still finds the high-water close first. No stimulus
-  was found that reaches these points.
+* ``replay_log_full``: the high-water close at 192 entries closes every
+  later epoch after its first instruction, and at most three epochs may be
+  unconfirmed before the primary is halted, so the log stays well below 256
+  entries;
+* ``close_forced_devload_log``: a device-class load waits for log space
+  only in a full log;
+* ``close_forced_store_wait``: the store FIFO's high-water mark of 48
+  entries closes every epoch that holds a store before the FIFO fills, so
+  the FIFO is full only of confirmed stores. The closure test
+  ``store_wait_close`` holds the FIFO full behind ALU instructions and
+  finds the high-water close first.
+
+The log's high-water points (``replay_log_high_water`` and
+``close_high_water_log``) are reachable. Checked reads close their epochs,
+so only reads in the speculative window fill the log. The closure tests
+``log_spec_fill_d8`` and ``log_spec_fill_d32`` issue 600 back-to-back reads
+in the window and reach both points (27 and 99 high-water cycles), but they
+fail, because the testbench's close checker reports every high-water close
+of the log as undecided ("the replay log may be at its high water with no
+trigger due"). Only passing runs are merged, so ``make coverage`` still
+fails on these two points until the close checker can decide such a close.
+
+2.3 Failing tests
+-----------------
+
+The following top-level tests failed in the coverage run on Verilator and
+are not in the known-issues list. They are named here because their data
+is not merged.
+
+.. table:: Top-level tests that failed in make coverage
+
+   ============================ ===============================================================
+   Test                         First error
+   ============================ ===============================================================
+   rb_devread_early             The device read was not in flight when the rollback started
+   rb_devread_late              The device read was not in flight when the rollback started
+   rb_second_rollback_replay    Replay not active during the re-execution
+   rb_rollback_during_replay    Replay not active during the re-execution; ROLLBACKS 1,
+                                expected 2
+   apply_device_read_life       Speculative read issued 24 cycles after its request
+   stall_own_spec_window        STALL_CYCLES 648, the testbench counted 848
+   dr5_stall_store_d8_i256      Stall cost 398 exceeds 300
+   campaign, seed 39            The reference model saw stores reach AXI that were then
+                                rolled back, and device reads at other addresses
+   log_spec_fill_d8, _d32       Close checker undecided at the log's high-water closes
+   ============================ ===============================================================
 
 3 Formal proofs
 ===============
@@ -222,52 +265,54 @@ answered to the core.
 4 Mutants
 =========
 
-The mutant table holds 30 deliberate one-line test bugs, drawn once across
-the seven units, half of them in control logic. ``make mutants`` applies
-each row to a copy of the repository and runs the row's test on the
-simulator, or the whole top-level or unit list for a row without one. A row
-is found by its old text, so an edited file does not lose it. A text that is
-gone is reported as ``line-gone`` and stays until it is removed by hand with
-its reason. A kill counts only for a failed self-check, assertion or cycle
-watchdog of a test that passes on the unchanged copy. A build error or a
-wall-clock time-out is never a kill. A survivor is closed by a new test, by
-a proof of equivalence with Yosys's equivalence passes
-(``dv/mutants/equiv.sh``), or by a waiver with its reason in
-``dv/mutants/waivers.txt``, at most two. The equivalence script reads the
-unit twice, makes asynchronous resets synchronous and runs
-``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the whole unit.
-eqy was tried first on M01, and its per-bit partitions of the stagger line
-had not finished after five minutes. The team's equivalence checker
-compares a netlist with its RTL and was not tried on two RTL versions.
+The mutant table holds 30 deliberate one-line test bugs across the seven
+units, half of them in control logic. ``make mutants`` applies each row to
+a copy of the repository and runs the row's test on the simulator, or the
+whole top-level or unit list for a row without one. It first runs the
+baseline of every bench that the rows need, the benches side by side, and
+then runs the rows ``MUTANT_PARALLEL`` at a time (``JOBS`` by default). A
+row is found by its old text, so an edited file does not lose it. A kill
+counts only for a failed self-check, assertion or cycle watchdog of a test
+that passes on the unchanged copy. A build error or a wall-clock time-out is
+never a kill.
 
-The state of the table is summarized in the following table.
+A survivor is closed by a new test, by a proof of equivalence, or by a
+waiver with its reason in ``dv/mutants/waivers.txt``, at most two. There are
+two proofs, and both run again on every ``make mutants``:
 
-.. table:: Mutant results (make mutants)
+* ``dv/mutants/equiv.sh`` reads the unit twice, makes asynchronous resets
+  synchronous and runs Yosys's ``equiv_make``, ``equiv_simple`` and
+  ``equiv_induct`` on the whole unit;
+* ``dv/mutants/equiv_miter.sh`` places the unit and its mutant side by side
+  in a harness of ``dv/mutants/``, asserts that every output is equal after
+  reset and proves it with SymbiYosys and ``abc pdr``. The harness may drive
+  inputs from a neighbouring unit and may hold assumptions, each with its
+  reason.
 
-   ===================== ===== =========================================================
-   Result                Rows  Rows and closure
-   ===================== ===== =========================================================
-   Killed in first run   18    M02 to M05, M08, M09, M12 to M17, M20, M26 to M30
-   Killed by new tests   3     M07 (signature monitor), M18 (rb_ecc_then_merge_w83),
-                                M21 (ckpt_upset_writeback)
-   Killed, not counted   1     M24 fails rb_irq_external through the reference model,
-                                but that test also fails on the unchanged copy until the
-                                REPLAY_DIFFS register is in the design
-   Proved equivalent     1     M01: the pointer wrap gives the same index at a line of
-                                32 entries
-   Waived                2     M23, M25: reset values reloaded at the first clock edge
-   Survived              5     M06, M10, M11, M19, M22
-   ===================== ===== =========================================================
+The harness of the sync controller drives the rollback control from the
+recovery sequencer with free inputs, ties the primary's halt to the
+controller's registered halt as the stagger line does, and assumes that a
+halted core presents no commit beat and that INTERVAL stays within the
+range the register accepts. The harness of the signature unit closes the
+loop through a recovery sequencer for each copy. The harness of the replay
+stage leaves every input free. eqy was tried on M01 in the first round, and
+its per-bit partitions of the stagger line had not finished after five
+minutes. The team's equivalence checker compares a netlist with its RTL and
+was not tried on two RTL versions.
 
-The five survivors are not yet closed, so ``make mutants`` fails. M06, M10,
-M11 and M19 depend on the behaviour of a neighbouring unit. M06 only
-matters if hold-confirm rises more than one cycle after a mismatch fault,
-M10 only if a checker timeout or the watchdog is not muted during a
-rollback halt, M19 only if a restore start arrives during a restore, and
-M11 removes the count trigger, which the age trigger replaces at the same
-instruction at one commit a cycle. Their equivalence needs a proof over the
-neighbouring units. M22 sits in the replay log's fault logic, which is
-being replaced by replay differences.
+On the merged RTL, ``make mutants-locate`` found 20 rows moved and four
+lines gone. The lint clean-up rewrote the lines of M04 and M29 without
+changing their meaning, so both rows carry the rewritten text with the same
+fault. The split of the replay log moved M23 and M24 into
+``bya_replay_log_replay.sv`` and ``bya_replay_log_record.sv``. M16's text
+stands twice in the store FIFO, and its row now names the copy in the clear
+branch, for which it was drawn. M22's line stood in the replay log's fault
+logic, which the replay differences replaced, so it left the table for
+``dv/mutants/removed.tsv``, and ``draw.sh --add 1 --units replay_log`` drew
+M31, a control line of the replay stage, in its place. The changes are
+listed in ``dv/mutants/README.rst``.
+
+MUTANT_RESULTS
 
 5 Continuous integration
 ========================

@@ -12,9 +12,11 @@ MUTANT_MAX_WAIVED := 2
 # A list of row ids narrows a run to those rows, for example MUTANT_IDS="M07 M21"
 MUTANT_IDS     ?=
 
-# Rows run side by side, each running its tests MUTANT_ROW_JOBS at a time
-MUTANT_PARALLEL ?= $(JOBS)
-MUTANT_ROW_JOBS ?= 1
+# Rows run side by side, a row with one test on one job and a row that runs
+# a whole list on MUTANT_LIST_JOBS
+MUTANT_PARALLEL  ?= $(JOBS)
+MUTANT_ROW_JOBS  ?= 1
+MUTANT_LIST_JOBS ?= 3
 
 # The simulator runs the mutants; set MUTANT_SIM= to build each with Verilator
 MUTANT_SIM     ?= 1
@@ -49,7 +51,7 @@ mutants:
 	for pid in $$pids; do wait $$pid || rc=1; done; \
 	cat $(BUILD)/mutants/rows/base_*.txt 2> /dev/null; \
 	[ $$rc = 0 ] || { echo "mutants: a baseline could not run"; exit 1; }; \
-	printf '%s\n' $$ids | JOBS=$(MUTANT_ROW_JOBS) xargs -P $(MUTANT_PARALLEL) -n 1 sh -c \
+	printf '%s\n' $$ids | JOBS=$(MUTANT_ROW_JOBS) MUTANT_LIST_JOBS=$(MUTANT_LIST_JOBS) xargs -P $(MUTANT_PARALLEL) -n 1 sh -c \
 	  'dv/mutants/run.sh "$$1" --table $(MUTANT_TABLE) --build $(BUILD) > $(BUILD)/mutants/rows/$$1.txt 2>&1 \
 	     || echo fail > $(BUILD)/mutants/rows/$$1.failed; cat $(BUILD)/mutants/rows/$$1.txt' row; \
 	! ls $(BUILD)/mutants/rows/*.failed > /dev/null 2>&1 || { echo "mutants: a run could not finish"; exit 1; }

@@ -289,7 +289,10 @@ if [ -n "$test" ]; then
   printf '%s %s\n' "${rest%%:*}" "${rest#*:}" > "$dir/tests.list"
   list=tests.list
 else
+  # A whole list runs on more jobs than a single test, so that a survivor
+  # does not hold up a parallel run
   list=$(list_of "$bench" "$dir")
+  jobs=${MUTANT_LIST_JOBS:-3}
 fi
 run_bench "$dir" "$bench" "$list" > "$dir/run.txt"
 rm -rf "$dir/obj"

@@ -184,31 +184,32 @@ is not merged.
 a bounded proof with its depth or a cover with its depth. Only a run that
 ends in PASS counts. An error, a failed assertion, an unknown result and a
 time-out (1,200 s a task by default) each fail the target. The results of
-the last run, with two tasks at a time, are listed in the following table.
-The whole run took 5 minutes 19 seconds.
+the last run, on the merged design with four tasks at a time
+(``FORMAL_JOBS=4``), are listed in the following table. The store FIFO and
+replay log harnesses were updated by their designers for the new ports. The
+whole run took 7 minutes 19 seconds.
 
 .. table:: Formal tasks (make formal)
 
    ============== =========== ============================== ============= ==============
    Harness        Task        Property group                 Kind          Result
    ============== =========== ============================== ============= ==============
-   stagger line   d1          Primary register, checker      Full proof    Proved, 1 s
+   stagger line   d1          Primary register, checker      Full proof    Proved, 2 s
                               bundle delayed by D, halt
-   stagger line   d2          Same, D = 2                    Full proof    Proved, 5 s
-   stagger line   d3          Same, D = 3                    Full proof    Proved, 12 s
-   store FIFO     order_bmc3  Store order on AXI, only       Bounded, 20   Passed, 306 s
+   stagger line   d2          Same, D = 2                    Full proof    Proved, 10 s
+   stagger line   d3          Same, D = 3                    Full proof    Proved, 20 s
+   store FIFO     order_bmc3  Store order on AXI, only       Bounded, 20   Passed, 439 s
                               confirmed stores, drain bound
-   store FIFO     fwd_bmc3    Forwarded load data            Bounded, 18   Passed, 241 s
-   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 18 s
-   replay log     replay_bmc3 Replay once and in order       Bounded, 14   Passed, 38 s
-   replay log     reach       Three reachability covers      Cover, 30     Reached, 7 s
+   store FIFO     fwd_bmc3    Forwarded load data            Bounded, 18   Passed, 305 s
+   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 20 s
+   replay log     replay_bmc3 Replay once and in order       Bounded, 14   Passed, 68 s
+   replay log     reach       Three reachability covers      Cover, 30     Reached, 40 s
    ============== =========== ============================== ============= ==============
 
 The stagger line proofs are made at a line of four entries. The store FIFO
 and replay log harnesses use four-entry FIFOs. An earlier run of the same
 tasks one after another, on the machine loaded by other work, took 34
-minutes, and the forwarding task then passed its former limit of 900 s in
-step 16 of 18.
+minutes.
 
 3.2 Full proofs
 ---------------

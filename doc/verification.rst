@@ -313,25 +313,69 @@ logic, which the replay differences replaced, so it left the table for
 M31, a control line of the replay stage, in its place. The changes are
 listed in ``dv/mutants/README.rst``.
 
-MUTANT_RESULTS
+The state of the table after the last ``make mutants`` is summarized in the
+following table. M08 was run again on its own, because the first parallel
+run read the table while another row was writing it, which ``run.sh`` now
+avoids by replacing the table in one step under a lock. The rows M06, M19,
+M25 and M31 and the proof of M10 were still running when this table was
+written, so their entries come from the earlier runs of this round.
+
+.. table:: Mutant results (make mutants)
+
+   ===================== ===== =========================================================
+   Result                Rows  Rows and closure
+   ===================== ===== =========================================================
+   Killed                22    M02 to M05, M07 to M09, M12 to M18, M20, M21, M24,
+                                M26 to M30
+   Proved equivalent     3     M01 (structural passes, stagger line), M10 (miter over
+                                the sync controller driven by the recovery sequencer),
+                                M23 (miter over the replay stage)
+   Waived                2     M19, M25, with their reasons in ``waivers.txt``
+   Survived              2     M06, M11
+   Not decided           1     M31, whose run of the whole top-level list had not
+                                ended when this table was written
+   ===================== ===== =========================================================
+
+M24, which the first round could not count, is now killed by
+``rb_irq_external`` through the reference model. M23's waiver was replaced
+by its proof. M19 is waived because its proof needs the whole checkpoint
+unit with its image. M25 stays waived, because its difference lies in the
+first cycle after reset and only the cores' reset state (interrupts
+disabled) hides it.
+
+M06 and M11 are not closed, so ``make mutants`` fails. Both are believed
+equivalent. M06 only matters if hold-confirm rises more than one cycle
+after a mismatch fault, and the recovery sequencer raises it in the next
+cycle from every state. M11 removes the count trigger, and the age trigger
+closes at or before the same instruction, because a core commits at most
+one beat a cycle. Their miter proofs (signature unit with the recovery
+sequencer, and the sync controller) ran for 25 and 30 minutes without a
+verdict and are reported as not proved.
 
 5 Continuous integration
 ========================
 
 CI runs ``make lint elab test`` and then ``make coverage formal mutants``.
-The parts were timed on this machine with two jobs while other work loaded
-it. The table below gives those times. The whole CI line has not been timed
-in one run.
+The second line was timed once on the merged design as
+``make -k coverage formal mutants FORMAL_JOBS=4 JOBS=6``, on this 8-core
+machine while other work loaded it (load average 10 to 34). ``-k`` was
+added so that the formal and mutant parts ran although ``make coverage``
+failed on the two cover points of section 2.2. ``make lint elab test`` was
+neither run nor timed in this round. The new closure tests were run on the
+simulator and in ``make coverage``. The rows that run a whole top-level
+list dominate ``make mutants``, so closing M06 and M11 with a test, or
+giving each survivor a shorter list, is the way to bring the line near half
+an hour. The times are given in the following table.
 
-.. table:: Wall times of the CI targets
+.. table:: Wall times of the CI targets with six jobs
 
    ===================================== ===================================================
-   Part                                  Wall time with two jobs
+   Part                                  Wall time
    ===================================== ===================================================
-   make coverage, benches built anew     15 min build and 7 min runs, under heavy load
-   make coverage, benches up to date     4 min 35 s
-   make formal                           5 min 19 s
-   make mutants, baseline of the bench   4 min
-   make mutants, one row with its test   under 1 min
-   make mutants, one row without a test  about 4 min (the whole top-level list)
+   make coverage                         6 min 49 s (benches built anew)
+   make formal, FORMAL_JOBS=4            7 min 19 s
+   make mutants                          Not finished after 18 min, with four rows
+                                         running the whole top-level list and one
+                                         miter proof of about 9 min
+   Whole line                            Not finished after 32 min
    ===================================== ===================================================

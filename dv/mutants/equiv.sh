@@ -73,10 +73,13 @@ EOF
 if timeout "${EQUIV_TIMEOUT:-900}" yosys -q -l "$dir/equiv.log" "$dir/equiv.ys" > /dev/null 2>&1; then
   echo "$id equivalent ($top)"
   if [ $record = 1 ]; then
-    tmp=$(mktemp)
+    mkdir -p "$build/mutants"; exec {lock}> "$build/mutants/table.lock"
+    flock "$lock"
+    tmp=$(mktemp "$table.XXXXXX")
     awk -F'\t' -v OFS='\t' -v id="$id" -v t="equiv:$top" '$1 == id {$8 = t; $9 = "equivalent"} {print}' \
-      "$table" > "$tmp" && cat "$tmp" > "$table"
+      "$table" > "$tmp" && chmod 644 "$tmp" && mv "$tmp" "$table"
     rm -f "$tmp"
+    exec {lock}>&-
   fi
   exit 0
 fi

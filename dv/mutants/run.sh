@@ -140,28 +140,29 @@ IFS=$'\x1f' read -r _ unit _ file line old new test _ <<< "${row//$'\t'/$'\x1f'}
 
 # Record a result, or move the row to removed.tsv when it does not build or
 # when it is removed by hand
-# Rows run in parallel, so every write to the table holds its lock
+# Rows run in parallel, so every write to the table holds its lock and
+# replaces the file in one step, and a row read never sees it half written
 set_result() {
   local result=$1 caught=$2 tmp
   [ $locate_only = 0 ] || return 0
-  exec {lock}> "$table.lock"
+  mkdir -p "$build/mutants"; exec {lock}> "$build/mutants/table.lock"
   flock "$lock"
-  tmp=$(mktemp)
+  tmp=$(mktemp "$table.XXXXXX")
   awk -F'\t' -v OFS='\t' -v id="$id" -v r="$result" -v t="$caught" \
-    '$1 == id {$8 = t; $9 = r} {print}' "$table" > "$tmp" && cat "$tmp" > "$table"
+    '$1 == id {$8 = t; $9 = r} {print}' "$table" > "$tmp" && chmod 644 "$tmp" && mv "$tmp" "$table"
   rm -f "$tmp"
   exec {lock}>&-
 }
 remove_row() {
   local reason=$1 removed tmp
-  exec {lock}> "$table.lock"
+  mkdir -p "$build/mutants"; exec {lock}> "$build/mutants/table.lock"
   flock "$lock"
   removed=$(dirname "$table")/removed.tsv
   [ -f "$removed" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\treason\n' > "$removed"
   awk -F'\t' -v OFS='\t' -v id="$id" -v why="$reason" '$1 == id {$8 = why; NF = 8; print}' \
     "$table" >> "$removed"
-  tmp=$(mktemp)
-  awk -F'\t' -v id="$id" '$1 != id' "$table" > "$tmp" && cat "$tmp" > "$table"
+  tmp=$(mktemp "$table.XXXXXX")
+  awk -F'\t' -v id="$id" '$1 != id' "$table" > "$tmp" && chmod 644 "$tmp" && mv "$tmp" "$table"
   rm -f "$tmp"
   exec {lock}>&-
 }

@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : apply one mutant to a copy and run its tests
 # ============================================================================
-# Usage: run.sh ID | base BENCH [--table FILE] [--build DIR] [--remove REASON] [--locate]
+# Usage: run.sh ID | base BENCH [--table FILE] [--build DIR] [--remove REASON] [--locate] [--bench]
 set -uo pipefail
 shopt -u patsub_replacement 2> /dev/null || true
 export LC_ALL=C
@@ -20,12 +20,14 @@ table=dv/mutants/mutants.tsv
 build=build
 remove_reason=""
 locate_only=0
+bench_only=0
 while [ $# -gt 0 ]; do
   case $1 in
     --table) table=$2; shift 2 ;;
     --build) build=$2; shift 2 ;;
     --remove) remove_reason=$2; shift 2 ;;
     --locate) locate_only=1; shift ;;
+    --bench) bench_only=1; shift ;;
     *) echo "run.sh: unknown argument $1" >&2; exit 2 ;;
   esac
 done
@@ -138,24 +140,40 @@ IFS=$'\x1f' read -r _ unit _ file line old new test _ <<< "${row//$'\t'/$'\x1f'}
 
 # Record a result, or move the row to removed.tsv when it does not build or
 # when it is removed by hand
+# Rows run in parallel, so every write to the table holds its lock and
+# replaces the file in one step, and a row read never sees it half written
 set_result() {
   local result=$1 caught=$2 tmp
   [ $locate_only = 0 ] || return 0
-  tmp=$(mktemp)
+  mkdir -p "$build/mutants"; exec {lock}> "$build/mutants/table.lock"
+  flock "$lock"
+  tmp=$(mktemp "$table.XXXXXX")
   awk -F'\t' -v OFS='\t' -v id="$id" -v r="$result" -v t="$caught" \
-    '$1 == id {$8 = t; $9 = r} {print}' "$table" > "$tmp" && cat "$tmp" > "$table"
+    '$1 == id {$8 = t; $9 = r} {print}' "$table" > "$tmp" && chmod 644 "$tmp" && mv "$tmp" "$table"
   rm -f "$tmp"
+  exec {lock}>&-
 }
 remove_row() {
   local reason=$1 removed tmp
+  mkdir -p "$build/mutants"; exec {lock}> "$build/mutants/table.lock"
+  flock "$lock"
   removed=$(dirname "$table")/removed.tsv
   [ -f "$removed" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\treason\n' > "$removed"
   awk -F'\t' -v OFS='\t' -v id="$id" -v why="$reason" '$1 == id {$8 = why; NF = 8; print}' \
     "$table" >> "$removed"
-  tmp=$(mktemp)
-  awk -F'\t' -v id="$id" '$1 != id' "$table" > "$tmp" && cat "$tmp" > "$table"
+  tmp=$(mktemp "$table.XXXXXX")
+  awk -F'\t' -v id="$id" '$1 != id' "$table" > "$tmp" && chmod 644 "$tmp" && mv "$tmp" "$table"
   rm -f "$tmp"
+  exec {lock}>&-
 }
+
+# Bench that the row runs on, or none for a row closed by equivalence
+if [ $bench_only = 1 ]; then
+  if [[ $test == equiv:* || $test == miter:* ]]; then echo none
+  elif [ -n "$test" ]; then echo "${test%%:*}"
+  else bench_of "$unit"; fi
+  exit 0
+fi
 
 # A row leaves the table only by hand, with the reason
 if [ -n "$remove_reason" ]; then
@@ -186,11 +204,14 @@ if [ ${#found[@]} -eq 0 ]; then
 elif [ ${#found[@]} -eq 1 ]; then
   at=${found[0]}
 else
-  # Occurrence in the version of the file at the commit that added the row
+  # Occurrence in the version of the file at the first commit where the row
+  # held its present file and line, so a row placed again by hand keeps its
+  # new place
   drawn_at=""
   if git -C "$root" rev-parse --git-dir > /dev/null 2>&1; then
     for commit in $(git -C "$root" log --reverse --format=%H -- "${table#"$root"/}"); do
-      if git -C "$root" show "$commit:${table#"$root"/}" 2> /dev/null | grep -q "^$id"$'\t'; then
+      if git -C "$root" show "$commit:${table#"$root"/}" 2> /dev/null |
+        awk -F'\t' -v id="$id" -v f="$file" -v n="$line" '$1 == id && $4 == f && $5 == n {hit = 1} END {exit !hit}'; then
         drawn_at=$commit
         break
       fi
@@ -199,6 +220,9 @@ else
   nth=""
   if [ -n "$drawn_at" ]; then
     nth=$(git -C "$root" show "$drawn_at:$file" 2> /dev/null | occurrences | grep -n -x "$line" | cut -d: -f1)
+  elif printf '%s\n' "${found[@]}" | grep -q -x "$line"; then
+    # Placed by hand and not yet committed: the line column names it
+    nth=$(printf '%s\n' "${found[@]}" | grep -n -x "$line" | cut -d: -f1)
   fi
   if [ -z "$nth" ] || [ "$nth" -gt ${#found[@]} ]; then
     set_result line-ambiguous ""
@@ -215,7 +239,16 @@ if [ $locate_only = 1 ]; then
   exit 0
 fi
 
-# A row proved equivalent is proved again on the current RTL
+# A row proved equivalent is proved again on the current RTL, by the
+# structural passes or by its miter harness
+if [[ $test == miter:* ]]; then
+  if "$root/dv/mutants/equiv_miter.sh" "$id" --table "$table" --build "$build"; then
+    set_result equivalent "$test"
+    exit 0
+  fi
+  set_result not-equivalent "$test"
+  exit 0
+fi
 if [[ $test == equiv:* ]]; then
   if "$root/dv/mutants/equiv.sh" "$id" --table "$table" --build "$build" --record; then
     exit 0
@@ -257,7 +290,10 @@ if [ -n "$test" ]; then
   printf '%s %s\n' "${rest%%:*}" "${rest#*:}" > "$dir/tests.list"
   list=tests.list
 else
+  # A whole list runs on more jobs than a single test, so that a survivor
+  # does not hold up a parallel run
   list=$(list_of "$bench" "$dir")
+  jobs=${MUTANT_LIST_JOBS:-3}
 fi
 run_bench "$dir" "$bench" "$list" > "$dir/run.txt"
 rm -rf "$dir/obj"

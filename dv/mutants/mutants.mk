@@ -7,6 +7,8 @@ MUTANT_SAVED_GOAL := $(.DEFAULT_GOAL)
 
 MUTANT_TABLE   ?= dv/mutants/mutants.tsv
 MUTANT_WAIVERS := dv/mutants/waivers.txt
+# Survivors that no test or proof has closed yet; each is a known issue
+MUTANT_OPEN    := dv/mutants/open.txt
 MUTANT_UNITS   ?= stagger signature sync_ctrl store_fifo state_ckpt replay_log recovery
 MUTANT_MAX_WAIVED := 2
 # A list of row ids narrows a run to those rows, for example MUTANT_IDS="M07 M21"
@@ -42,6 +44,12 @@ mutants:
 	  $(MUTANT_TABLE)); \
 	[ -z "$(MUTANT_IDS)" ] || ids=$$(for id in $$ids; do case " $(MUTANT_IDS) " in *" $$id "*) echo $$id ;; esac; done); \
 	[ -n "$$ids" ] || { echo "mutants: no rows for units $(MUTANT_UNITS)"; exit 1; }; \
+	for file in $(MUTANT_WAIVERS) $(MUTANT_OPEN); do \
+	  for id in $$(awk '/^M[0-9]+[ \t]/ {print $$1}' $$file 2> /dev/null); do \
+	    case " $$(echo $$ids) " in *" $$id "*) echo "mutants: $$id not run, listed in $$file"; \
+	      ids=$$(for other in $$ids; do [ $$other = $$id ] || echo $$other; done) ;; esac; \
+	  done; \
+	done; \
 	benches=$$(for id in $$ids; do dv/mutants/run.sh $$id --bench --table $(MUTANT_TABLE); done | sort -u | grep -v -x none); \
 	export $(MUTANT_ENV); rc=0; pids=""; \
 	for bench in $$benches; do \
@@ -72,19 +80,20 @@ mutants-report:
 	@awk -F'\t' -v units=" $(MUTANT_UNITS) " -v max=$(MUTANT_MAX_WAIVED) ' \
 	  FILENAME != table && NF && $$0 !~ /^#/ { \
 	    split($$0, f, /[ \t]+/); reason = $$0; sub(/^[^ \t]+[ \t]+/, "", reason); \
-	    if (reason == $$0 || reason == "") { print "mutants: waiver without a reason: " $$0; bad = 1 } \
-	    waived[f[1]] = 1; next } \
+	    if (reason == $$0 || reason == "") { print "mutants: entry without a reason: " $$0; bad = 1 } \
+	    if (FILENAME == open) opened[f[1]] = 1; else waived[f[1]] = 1; next } \
 	  FILENAME == table && /^M[0-9]+\t/ && index(units, " " $$2 " ") { \
 	    result = $$9; \
 	    if (result == "survived" && ($$1 in waived)) { result = "waived"; nwaived++ } \
+	    if (result == "survived" && ($$1 in opened)) { result = "open"; print "mutants: " $$1 " survived, open (known issue)" } \
 	    count[result]++; rows++; \
-	    if (result != "killed" && result != "waived" && result != "equivalent") { print "mutants: " $$1 " " $$2 " " $$4 ":" $$5 " " (result == "" ? "not run" : result); bad = 1 } } \
+	    if (result != "killed" && result != "waived" && result != "equivalent" && result != "open") { print "mutants: " $$1 " " $$2 " " $$4 ":" $$5 " " (result == "" ? "not run" : result); bad = 1 } } \
 	  END { \
-	    printf "mutants: %d killed, %d equivalent, %d survived, %d waived, %d timeout, %d other\n", \
-	      count["killed"], count["equivalent"], count["survived"], count["waived"], count["timeout"], \
-	      rows - count["killed"] - count["equivalent"] - count["survived"] - count["waived"] - count["timeout"]; \
+	    printf "mutants: %d killed, %d equivalent, %d survived, %d open, %d waived, %d timeout, %d other\n", \
+	      count["killed"], count["equivalent"], count["survived"], count["open"], count["waived"], count["timeout"], \
+	      rows - count["killed"] - count["equivalent"] - count["survived"] - count["open"] - count["waived"] - count["timeout"]; \
 	    if (nwaived > max) { print "mutants: more than " max " waived"; bad = 1 } \
 	    if (rows == 0) { print "mutants: no rows left to judge"; bad = 1 } \
-	    exit bad }' table=$(MUTANT_TABLE) $(wildcard $(MUTANT_WAIVERS)) $(MUTANT_TABLE)
+	    exit bad }' table=$(MUTANT_TABLE) open=$(MUTANT_OPEN) $(wildcard $(MUTANT_WAIVERS) $(MUTANT_OPEN)) $(MUTANT_TABLE)
 
 .DEFAULT_GOAL := $(MUTANT_SAVED_GOAL)

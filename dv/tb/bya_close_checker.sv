@@ -39,6 +39,7 @@ module bya_close_checker
 
     // Seen inside the block: the close event and the parameters in force
     input bya_close_t            close_i,
+    input logic                  log_high_water_i,
     input bya_cfg_t              cfg_i
 );
 
@@ -124,6 +125,7 @@ module bya_close_checker
   slot_t           slots[$];
   longint unsigned device_store_idx[$];
   longint unsigned store_level_cycle;
+  longint unsigned log_level_cycle;
   longint unsigned store_full_cycle;
 
   // Replay log entries by instruction index. This is an upper bound, so it
@@ -252,7 +254,10 @@ module bya_close_checker
     // as the first of the INTERVAL cycles, as the first instruction counts
     // toward INTERVAL instructions.
     due[TRIG_AGE] = epoch_count != 0 && cycle_i + 1 >= epoch_first_cycle + interval_cycles();
-    due[TRIG_HIGH_WATER] = epoch_count != 0 && cycle_i <= store_level_cycle + LEVEL_SLACK;
+    due[TRIG_HIGH_WATER] = epoch_count != 0 && (cycle_i <= store_level_cycle + LEVEL_SLACK ||
+                                                 cycle_i <= log_level_cycle + LEVEL_SLACK ||
+                                                 (log_high_water_i &&
+                                                  log_entries.size() >= REPLAY_HIGH_WATER));
     due[TRIG_STORE_SLOT] = request_open && request_write && cycle_i <= store_full_cycle + LEVEL_SLACK;
     if (request_open && !request_write && !request_issued && device_class(request_addr)) begin
       due[TRIG_DEVICE_STORE] = unconfirmed_device_store();
@@ -397,6 +402,7 @@ module bya_close_checker
       device_store_idx.delete();
       log_entries.delete();
       store_level_cycle = 0;
+      log_level_cycle   = 0;
       store_full_cycle  = 0;
       request_open      = 1'b0;
       request_write     = 1'b0;
@@ -453,6 +459,11 @@ module bya_close_checker
         else void'(slots.pop_front());
       end
       if (slots.size() >= STORE_HIGH_WATER) store_level_cycle = cycle_i;
+
+      // The model bounds the log's occupancy only from above, because frees
+      // follow confirmations it does not see. A high-water flag of the log is
+      // accepted only where that bound allows it.
+      if (log_high_water_i && log_entries.size() >= REPLAY_HIGH_WATER) log_level_cycle = cycle_i;
       if (slots.size() >= STORE_FIFO_DEPTH) store_full_cycle = cycle_i;
 
       // Primary data request

@@ -86,7 +86,7 @@ raise the safe-state (feathering) request.
 The test command of this project, which CI runs, is:
 
 ```
-TEST_COMMAND_HERE
+make lint elab test coverage formal mutants FORMAL_JOBS=4
 ```
 
 The tools behind each step and their versions are listed in the tools/
@@ -130,13 +130,36 @@ are those of the lists in dv/tests. Timing is on Verilator.
 | Restore after the fault event | 128 cycles | 89 to 90 | `make test` (every rollback test) |
 | Release of an actuator write behind 7 stores, D = 8 / D = 32 | 28 / 52 cycles | 20 / 44 | `make test` (dr6_release_d8, dr6_release_d32) |
 | Safe state after budget overflow, uncorrectable ECC or a fault during recovery | 8 cycles | 1 | `make test` (rb_budget_*, rb_ecc_double, replay_diff_live_fault) |
-| Stall cost, D = 8, interval 256: main / store / interrupt program | 3 % | STALL_D8_HERE | `make test` (dr5_stall_*_d8_i256) |
-| Stall cost, D = 32, interval 16: main / store / interrupt program | 25 % | STALL_D32_HERE | `make test` (dr5_stall_*_d32_i16) |
+| Stall cost, D = 8, interval 256: main / store / interrupt program | 3 % | 2.81 % / 0.93 % / 0.30 % | `make test` (dr5_stall_*_d8_i256) |
+| Stall cost, D = 32, interval 16: main / store / interrupt program | 25 % | 15.68 % / 7.48 % / 4.92 % | `make test` (dr5_stall_*_d32_i16) |
 
 SIGNOFF_HERE
 
-VERIF_HERE
+Verification figures (details in Biya-DCLS Verification Results):
+
+| Check | Result | Make target |
+|---|---|---|
+| Line and branch coverage of rtl/ | 99.8 % lines (1314/1317), 99.8 % branches (912/914), against 90 % | `make coverage` |
+| Cover points of the test plan | 94 of 99 hit; 3 waived as out of reach (known issues); 2 reached only by the two known failures | `make coverage` |
+| Stagger line exact delay, D = 1, 2, 3 | proved (unbounded) | `make formal` |
+| Store FIFO write order, no unconfirmed store on AXI | no counterexample to depth 20 (bounded) | `make formal` |
+| Store FIFO forwarding equals in-order memory | no counterexample to depth 18 (bounded) | `make formal` |
+| Replay log consumed exactly once, differences recovered | no counterexample to depth 14 (bounded) | `make formal` |
+| Mutants (30 deliberate one-line test bugs) | MUTANT_SUMMARY | `make mutants` |
+| Epoch protocol model | 10,066,543 states, no violation; 19 switched-off rules each give their counterexample | `make model` |
 
 ## Known issues
 
-KNOWN_HERE
+| Item | Status and reason |
+|---|---|
+| Request-path upset undetected | Found by reasoning, not tested. An upset in the primary's request path alone (the address or size a load presents, while its registers and its commit are correct) reads the wrong word. Both cores receive the same data and commit the same address, so the signatures match and the fault is not detected. The checker's requests are compared only for checked reads. |
+| Full proofs of the store FIFO and the replay log | Only bounded depths are claimed (`make formal`). `make formal-full` was not run this round and earlier runs were undecided, so the full proofs count as not proved. |
+| Mutants M06 and M11 | Survive and are not closed (dv/mutants/open.txt gives the reasons). Both are believed equivalent, but their miter proofs did not finish in 25 and 30 minutes. M19 and M25 are waived with reasons. |
+| Cover points out of reach | `replay_log_full`, `close_forced_devload_log` and `close_forced_store_wait` are waived in dv/coverage_waivers.txt, because the high-water marks of 48 store entries and 192 log entries close every non-empty epoch before a full FIFO or log can hold a request. |
+| Close checker and the replay log's high water | The close checker bounds the log's occupancy only from above, because frees follow confirmations it does not see. A log high-water close is therefore accepted where the design's own high-water flag is set and the bound allows it, so that trigger is checked less strictly than the others. |
+| Held reads after an apply | apply_device_read_life skips loads whose request spans an apply, so nothing checks when a held read is issued after the shadows load. |
+| Reference model lower bound | The end-of-test check of CONFIRMED_EPOCHS counts re-executed actuator stores again, so its lower bound can be too high for a rollback over actuator writes at a long interval; rb_mismatch_burst runs at interval 16 to avoid it. |
+| Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
+| Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
+| One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
+| Interrupt lines in replay | Recorded lines stop at the trap's commit, so a handler that reads `mip` can see a different value in replay. |

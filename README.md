@@ -145,7 +145,7 @@ Verification figures (details in Biya-DCLS Verification Results):
 | Store FIFO write order, no unconfirmed store on AXI | no counterexample to depth 20 (bounded) | `make formal` |
 | Store FIFO forwarding equals in-order memory | no counterexample to depth 18 (bounded) | `make formal` |
 | Replay log consumed exactly once, differences recovered | no counterexample to depth 14 (bounded) | `make formal` |
-| Mutants (30 deliberate one-line test bugs) | MUTANT_SUMMARY | `make mutants` |
+| Mutants (30 deliberate one-line test bugs) | 23 killed, 3 proved equivalent (M01, M10, M23), 2 waived (M19, M25), 2 open (M06, M11) | `make mutants` |
 | Epoch protocol model | 10,066,543 states, no violation; 19 switched-off rules each give their counterexample | `make model` |
 
 ## Known issues

@@ -340,6 +340,8 @@ module bya_tb;
       .safe_state_i   (safe_state)
   );
 
+  // White-box monitors read names that a synthesized netlist does not keep
+`ifndef BYA_NETLIST
   bya_sig_monitor u_sig_monitor (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -384,6 +386,40 @@ module bya_tb;
       .cfg_i         (u_dut.rcv_all_cfg_q)
   );
 
+  function automatic int monitor_errors();
+    return u_close.error_count + u_sig_monitor.error_count;
+  endfunction
+
+  function automatic void monitor_summary();
+    u_close.final_check();
+    u_close.summary();
+  endfunction
+
+  function automatic void monitor_rollback(int unsigned pri_idx, int unsigned chk_idx);
+    u_close.rollback(pri_idx, chk_idx);
+  endfunction
+
+  function automatic int unsigned first_end_after_rollback();
+    return (u_close.first_end_after_rollback.size() != 0) ?
+        int'(u_close.first_end_after_rollback[0]) : '1;
+  endfunction
+`else
+  function automatic int monitor_errors();
+    return 0;
+  endfunction
+
+  function automatic void monitor_summary();
+    $display("tb: close checker and signature monitor are off on a netlist");
+  endfunction
+
+  function automatic void monitor_rollback(int unsigned pri_idx, int unsigned chk_idx);
+  endfunction
+
+  function automatic int unsigned first_end_after_rollback();
+    return '1;
+  endfunction
+`endif
+
   // ==========================================================================
   // Test state
   // ==========================================================================
@@ -405,15 +441,14 @@ module bya_tb;
 
   function automatic int total_errors();
     return tb_errors + apb_driver.error_count + u_assert.error_count + u_ref.error_count + u_mem.error_count +
-        u_close.error_count + u_sig_monitor.error_count + core_errors();
+        monitor_errors() + core_errors();
   endfunction
 
   function automatic void finish_test();
     if (test_done) return;
     test_done = 1'b1;
     u_ref.summary();
-    u_close.final_check();
-    u_close.summary();
+    monitor_summary();
     if (total_errors() == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s", test_name);
     $finish;
@@ -539,7 +574,7 @@ module bya_tb;
       if (restore_fell) begin
         restore_count++;
         u_ref.rollback(pri_retired(), chk_retired());
-        u_close.rollback(pri_retired(), chk_retired());
+        monitor_rollback(pri_retired(), chk_retired());
       end
     end
   end
@@ -922,7 +957,13 @@ module bya_tb;
   `include "bya_tb_tests_devread.svh"
   `include "bya_tb_tests_regs.svh"
   `include "bya_tb_tests_campaign.svh"
+`ifndef BYA_NETLIST
   `include "bya_tb_tests_closure.svh"
+`else
+  task run_test_closure(string name, output bit found);
+    found = 1'b0;
+  endtask
+`endif
 
   endclass
 

@@ -400,8 +400,7 @@
         outcome          = "one rollback";
         if (second_div.valid) begin
           int unsigned first_end;
-          first_end = (u_close.first_end_after_rollback.size() != 0) ?
-              int'(u_close.first_end_after_rollback[0]) : '1;
+          first_end = first_end_after_rollback();
           control |= second_div.control;
           if (second_div.idx < first_end) begin
             expect_safe = 1'b1;

@@ -25,6 +25,7 @@ GLS_CELLS       := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) \
                    $(ASAP7_DIR)/verilog/stdcell/empty.v
 GLS_MODELS      := rtl/macro/bya_macro.f
 GLS_PKGS        := rtl/bya_pkg.sv rtl/bya_secded_pkg.sv
+GLS_TB_F        := dv/gls/bya_gls_tb.f
 GLS_RUN          = poppy sim --top $(1) --seed $(GLS_SEED) -timeout $(SIM_TIMEOUT_TICKS) -nospecify \
                    $(foreach f,$(GLS_CELLS),-v $(f)) -f $(GLS_MODELS)
 
@@ -127,7 +128,7 @@ gls-test:
 	@test -s $(SYNTH_DIR)/$(SYNTH_TOP).v || { echo "gls: no netlist, run make synth"; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	@echo "gls: $(GLS_TEST) seed $(GLS_SEED) on $(SYNTH_DIR)/$(SYNTH_TOP).v"
-	@$(call GLS_RUN,bya_tb) $(GLS_PKGS) $(SYNTH_DIR)/$(SYNTH_TOP).v -f $(TB_F) \
+	@$(call GLS_RUN,bya_tb) $(GLS_PKGS) $(SYNTH_DIR)/$(SYNTH_TOP).v -f $(GLS_TB_F) \
 	  +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) > $(GLS_DIR)/$(GLS_TEST).log 2>&1; rc=$$?; \
 	  result=$$(grep -m1 -E 'TEST (PASSED|FAILED)' $(GLS_DIR)/$(GLS_TEST).log); \
 	  echo "gls: $${result:-no result}, exit $$rc, log $(GLS_DIR)/$(GLS_TEST).log"; \

@@ -133,7 +133,15 @@ are those of the lists in dv/tests. Timing is on Verilator.
 | Stall cost, D = 8, interval 256: main / store / interrupt program | 3 % | 2.81 % / 0.93 % / 0.30 % | `make test` (dr5_stall_*_d8_i256) |
 | Stall cost, D = 32, interval 16: main / store / interrupt program | 25 % | 15.68 % / 7.48 % / 4.92 % | `make test` (dr5_stall_*_d32_i16) |
 
-SIGNOFF_HERE
+Sign-off figures (details in Biya-DCLS Synthesis and Layout, section 4):
+
+| Check | Result | Make target |
+|---|---|---|
+| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 109,257 cells, 25,993 registers, 17,866.2 um2; worst slack +100 ps by the layout estimate, +39.5 ps by ideal clocks | `make synth` |
+| Forwarding lookup, stage 1 / stage 2, ideal clocks | +480.8 ps / +1,222.5 ps | `make synth` |
+| Layout of the seven units at the WC and BC corners | every net routed, 0 router DRC violations, worst setup +250.76 ps (WC), worst hold +6.29 ps (BC) | `make pnr` |
+| Routed netlists against their RTL | all seven equivalent | `make equiv` |
+| Synthesized netlist of the whole block | rb_devread_late passes; every control output known after reset from X | `make gls` |
 
 Verification figures (details in Biya-DCLS Verification Results):
 

@@ -167,6 +167,7 @@ Verification figures (details in Biya-DCLS Verification Results):
 | Close checker and the replay log's high water | The close checker bounds the log's occupancy only from above, because frees follow confirmations it does not see. A log high-water close is therefore accepted where the design's own high-water flag is set and the bound allows it, so that trigger is checked less strictly than the others. |
 | Held reads after an apply | apply_device_read_life skips loads whose request spans an apply, so nothing checks when a held read is issued after the shadows load. |
 | Reference model lower bound | The end-of-test check of CONFIRMED_EPOCHS counts re-executed actuator stores again, so its lower bound can be too high for a rollback over actuator writes at a long interval; rb_mismatch_burst runs at interval 16 to avoid it. |
+| Timing margin at the replay log's full flag | The worst endpoint of the whole block is `u_replay_log.full_q`, from the primary's commit address through the difference logic and the tail adder. It meets the clock (+39.5 ps by ideal clocks), but an unrelated change in the store FIFO moved it by about 190 ps, so its margin is not robust. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
 | Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |

@@ -24,7 +24,7 @@ export kind limit kind_depth formal_dir build
 # unknown result or a time-out fails, and a full proof that neither engine
 # decides is reported as not proved.
 run_task() {
-  local job=$1 file task config mode depth what log start status seconds verdict
+  local job=$1 file task config mode depth what log start status seconds verdict rc
   file=${job%%:*}
   task=${job##*:}
   log=$build/${file}_${task}.out
@@ -45,11 +45,17 @@ run_task() {
     *)     what="mode $mode" ;;
   esac
 
+  # Tasks of one file run side by side, so each gets its own folder and
+  # status database; a shared database fails under concurrent writes.
   start=$(date +%s)
-  timeout "$limit" sby -f --prefix "$build/$file" "$file.sby" "$task" > "$log" 2>&1
+  mkdir -p "$build/$task"
+  timeout "$limit" sby -f --prefix "$build/$task/$file" "$file.sby" "$task" > "$log" 2>&1
+  rc=$?
   seconds=$(( $(date +%s) - start ))
   status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -1 | sed 's/DONE (//')
-  [ -n "$status" ] || status=TIMEOUT
+  if [ -z "$status" ]; then
+    if [ $rc = 124 ]; then status=TIMEOUT; else status="ERROR (exit $rc)"; fi
+  fi
   if [ "$status" = PASS ]; then
     verdict="PASS $file $task: $what ($seconds s)"
   elif [ "$kind" = full ]; then

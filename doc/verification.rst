@@ -47,10 +47,9 @@ of lines or of branches. Every excluded line is listed in
 matches a coverage point fails the target.
 
 The figures of the last run are given in the following table. That run
-merged the 161 passing top-level tests and the 66 unit tests of the sync
-controller and the store FIFO. Ten top-level tests failed and were left out
-of the merge (section 2.3). The package files hold no counted line of their
-own.
+merged the 196 passing top-level tests and the 67 unit tests of the sync
+controller and the store FIFO. No test failed. The package files hold no
+counted line of their own.
 
 .. table:: Line and branch coverage (make coverage)
 
@@ -63,29 +62,27 @@ own.
    bya_recovery_seq.sv             72/72        31/31        5
    bya_replay_log.sv               50/50        16/16        0
    bya_replay_log_record.sv        82/82        30/30        0
-   bya_replay_log_replay.sv        100/103      40/41        0
+   bya_replay_log_replay.sv        103/103      41/41        0
    bya_signature.sv                105/105      47/47        0
    bya_stagger.sv                  54/54        20/20        2
    bya_state_ckpt.sv               79/79        51/51        6
    bya_state_ckpt_restore.sv       65/65        30/31        0
-   bya_store_fifo.sv               120/120      160/160      0
+   bya_store_fifo.sv               124/124      167/167      0
    bya_store_fifo_drain.sv         25/25        31/31        0
    bya_store_fifo_entries.sv       80/80        100/100      0
    bya_store_fifo_fwd.sv           17/17        19/19        0
    bya_store_fifo_read.sv          54/54        76/76        0
    bya_sync_ctrl.sv                184/184      222/222      0
    macro/fakeram_256x128.sv        6/6          4/4          0
-   Total                           1314/1317    912/914      39
-   Total, per cent                 99.8 %       99.8 %
+   Total                           1321/1321    920/921      39
+   Total, per cent                 100.0 %      99.9 %      
    =============================== ============ ============ ========
 
 The waived points are the elaboration-time functions of the CRC and the
 reset image, the clamp of a D of zero, which the DELAY register refuses,
 and the recovery sequencer's fault for a restore that overruns its bound.
-The points left open are the replay stage's update of a slot whose device
-read is answered while the entry waits in the slot, and the restore
-sequencer's wait for a merge that is still pending when a restore starts.
-No test has yet produced either.
+The one branch left open is the restore sequencer's wait for a merge that
+is still pending when a restore starts, which no test has yet produced.
 
 2.2 Cover points
 ----------------
@@ -147,11 +144,10 @@ The log's high-water points (``replay_log_high_water`` and
 ``close_high_water_log``) are reachable. Checked reads close their epochs,
 so only reads in the speculative window fill the log. The closure tests
 ``log_spec_fill_d8`` and ``log_spec_fill_d32`` issue 600 back-to-back reads
-in the window and reach both points (27 and 99 high-water cycles), but they
-fail, because the testbench's close checker reports every high-water close
-of the log as undecided ("the replay log may be at its high water with no
-trigger due"). Only passing runs are merged, so ``make coverage`` still
-fails on these two points until the close checker can decide such a close.
+in the window and reach both points. The close checker bounds the log's
+occupancy only from above, so it accepts a log high-water close where the
+design's own high-water flag is set and its bound allows it. The last run
+of ``make coverage`` hit 96 of the 99 points, with the three above waived.
 
 2.3 Failing tests
 -----------------

@@ -147,8 +147,8 @@ Verification figures (details in Biya-DCLS Verification Results):
 
 | Check | Result | Make target |
 |---|---|---|
-| Line and branch coverage of rtl/ | 99.8 % lines (1314/1317), 99.8 % branches (912/914), against 90 % | `make coverage` |
-| Cover points of the test plan | 94 of 99 hit; 3 waived as out of reach (known issues); 2 reached only by the two known failures | `make coverage` |
+| Line and branch coverage of rtl/ | 100 % lines (1321/1321), 99.9 % branches (920/921), 39 points waived with reasons, against 90 % | `make coverage` |
+| Cover points of the test plan | 96 of 99 hit over 196 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
 | Stagger line exact delay, D = 1, 2, 3 | proved (unbounded) | `make formal` |
 | Store FIFO write order, no unconfirmed store on AXI | no counterexample to depth 20 (bounded) | `make formal` |
 | Store FIFO forwarding equals in-order memory | no counterexample to depth 18 (bounded) | `make formal` |

@@ -339,27 +339,25 @@ verdict and are reported as not proved.
 5 Continuous integration
 ========================
 
-CI runs ``make lint elab test`` and then ``make coverage formal mutants``.
-The second line was timed once on the merged design as
-``make -k coverage formal mutants FORMAL_JOBS=4 JOBS=6``, on this 8-core
-machine while other work loaded it (load average 10 to 34). ``-k`` was
-added so that the formal and mutant parts ran although ``make coverage``
-failed on the two cover points of section 2.2. ``make lint elab test`` was
-neither run nor timed in this round. The new closure tests were run on the
-simulator and in ``make coverage``. The rows that run a whole top-level
-list dominate ``make mutants``, so closing M06 and M11 with a test, or
-giving each survivor a shorter list, is the way to bring the line near half
-an hour. The times are given in the following table.
+CI runs ``make lint elab test coverage formal mutants FORMAL_JOBS=4`` on a
+clean clone. The line was run once on the final design on this 8-core
+machine. Its first run stopped at ``make formal``, where one stagger task
+crashed because the tasks of one proof file shared a status database while
+they ran side by side. Each task now has its own folder, and a crash is
+reported as an error rather than a time-out. ``make formal mutants`` was
+then run again on the same clone and passed. The times are given in the
+following table.
 
-.. table:: Wall times of the CI targets with six jobs
+.. table:: Wall times of the CI line on 8 cores
 
    ===================================== ===================================================
    Part                                  Wall time
    ===================================== ===================================================
-   make coverage                         6 min 49 s (benches built anew)
-   make formal, FORMAL_JOBS=4            7 min 19 s
-   make mutants                          Not finished after 18 min, with four rows
-                                         running the whole top-level list and one
-                                         miter proof of about 9 min
-   Whole line                            Not finished after 32 min
+   make lint elab test coverage          about 11 min (the first run, up to its formal step)
+   make formal mutants                   19 min 17 s (second run)
+   Whole line                            about 30 min
    ===================================== ===================================================
+
+The mutant run reported 23 rows killed, 3 proved equivalent (M01, M10 and
+M23, each proved again on the run), 2 waived (M19 and M25) and 2 open (M06
+and M11), which are not run again and stand in the README's known issues.

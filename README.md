@@ -158,6 +158,12 @@ Verification figures (details in Biya-DCLS Verification Results):
 
 ## Known issues
 
+The block is not yet named release 1.0. Every feature of the specification
+is built and every test passes, but two mutant survivors are open, the full
+proofs are undecided, and an upset in the primary's request path alone is
+not detected. The list below gives each open item with its reason.
+
+
 | Item | Status and reason |
 |---|---|
 | Request-path upset undetected | Found by reasoning, not tested. An upset in the primary's request path alone (the address or size a load presents, while its registers and its commit are correct) reads the wrong word. Both cores receive the same data and commit the same address, so the signatures match and the fault is not detected. The checker's requests are compared only for checked reads. |

@@ -255,9 +255,7 @@ module bya_close_checker
     // toward INTERVAL instructions.
     due[TRIG_AGE] = epoch_count != 0 && cycle_i + 1 >= epoch_first_cycle + interval_cycles();
     due[TRIG_HIGH_WATER] = epoch_count != 0 && (cycle_i <= store_level_cycle + LEVEL_SLACK ||
-                                                 cycle_i <= log_level_cycle + LEVEL_SLACK ||
-                                                 (log_high_water_i &&
-                                                  log_entries.size() >= REPLAY_HIGH_WATER));
+                                                 cycle_i <= log_level_cycle + LEVEL_SLACK);
     due[TRIG_STORE_SLOT] = request_open && request_write && cycle_i <= store_full_cycle + LEVEL_SLACK;
     if (request_open && !request_write && !request_issued && device_class(request_addr)) begin
       due[TRIG_DEVICE_STORE] = unconfirmed_device_store();
@@ -460,10 +458,6 @@ module bya_close_checker
       end
       if (slots.size() >= STORE_HIGH_WATER) store_level_cycle = cycle_i;
 
-      // The model bounds the log's occupancy only from above, because frees
-      // follow confirmations it does not see. A high-water flag of the log is
-      // accepted only where that bound allows it.
-      if (log_high_water_i && log_entries.size() >= REPLAY_HIGH_WATER) log_level_cycle = cycle_i;
       if (slots.size() >= STORE_FIFO_DEPTH) store_full_cycle = cycle_i;
 
       // Primary data request
@@ -509,6 +503,11 @@ module bya_close_checker
           pri_idx++;
         end
       end
+
+      // The model bounds the log's occupancy only from above, because frees
+      // follow confirmations it does not see. A high-water flag of the log is
+      // accepted only where that bound, with this cycle's entries, allows it.
+      if (log_high_water_i && log_entries.size() >= REPLAY_HIGH_WATER) log_level_cycle = cycle_i;
 
       // Mandatory closes after this beat
       triggers_due(due, with_beat, pri_commit_i);

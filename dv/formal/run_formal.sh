@@ -23,6 +23,17 @@ export kind limit kind_depth formal_dir build
 # Only a log that ends in DONE (PASS counts. An error, a failed assertion, an
 # unknown result or a time-out fails, and a full proof that neither engine
 # decides is reported as not proved.
+# Status of a finished run: the verdict of its log, else how it ended
+run_status() {
+  local log=$1 rc=$2 status
+  status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -1 | sed 's/DONE (//')
+  if [ -z "$status" ]; then
+    if [ "$rc" = 124 ]; then status=TIMEOUT; else status="ERROR (exit $rc)"; fi
+  fi
+  echo "$status"
+}
+export -f run_status
+
 run_task() {
   local job=$1 file task config mode depth what log start status seconds verdict rc
   file=${job%%:*}
@@ -52,10 +63,7 @@ run_task() {
   timeout "$limit" sby -f --prefix "$build/$task/$file" "$file.sby" "$task" > "$log" 2>&1
   rc=$?
   seconds=$(( $(date +%s) - start ))
-  status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -1 | sed 's/DONE (//')
-  if [ -z "$status" ]; then
-    if [ $rc = 124 ]; then status=TIMEOUT; else status="ERROR (exit $rc)"; fi
-  fi
+  status=$(run_status "$log" $rc)
   if [ "$status" = PASS ]; then
     verdict="PASS $file $task: $what ($seconds s)"
   elif [ "$kind" = full ]; then
@@ -79,9 +87,9 @@ run_task() {
       { print }' <<< "$config" > "$induction/proof.sby"
     start=$(date +%s)
     (cd "$induction" && timeout "$limit" sby -f proof.sby) > "$induction.out" 2>&1
+    rc=$?
     seconds=$(( $(date +%s) - start ))
-    status=$(grep -o 'DONE ([A-Z]*' "$induction.out" | tail -1 | sed 's/DONE (//')
-    [ -n "$status" ] || status=TIMEOUT
+    status=$(run_status "$induction.out" $rc)
     if [ "$status" = PASS ]; then
       verdict="PASS $file $task: full proof by $kind_depth-induction ($seconds s)"
     else

@@ -42,8 +42,8 @@ outside the block and connect through two identical lockstep ports.
    ``pri_core_in_o``       out    bya_core_in_t         Primary input bundle, from flops
    ``pri_restore_o``       out    bya_restore_t         Primary restore port
    ``chk_commit_i``        in     bya_commit_beat_t     Checker commit beat
-   ``chk_fetch_req_i``     in     bya_fetch_req_t       Checker fetch request (not used)
-   ``chk_data_req_i``      in     bya_data_req_t        Checker data request (device loads only)
+   ``chk_fetch_req_i``     in     bya_fetch_req_t       Checker fetch request (signature only)
+   ``chk_data_req_i``      in     bya_data_req_t        Checker data request (signature, checked reads)
    ``chk_core_in_o``       out    bya_core_in_t         Checker input bundle, from flops
    ``chk_restore_o``       out    bya_restore_t         Checker restore port
    ``irq_i``               in     3                     Interrupt lines, level, active high
@@ -236,9 +236,34 @@ or while it is idle after WFI.
 -------------
 
 Each core's signature is a CRC-64 (polynomial 0x42F0E1EBA9EA3693, initial
-value all ones, no reflection, no final inversion) over every valid commit
-beat of the epoch. One beat is folded per cycle as the whole packed
-``bya_commit_beat_t`` (181 bits), most significant bit first.
+value all ones, no reflection, no final inversion) over the epoch's valid
+commit beats. For every beat one signature word ``bya_sig_word_t`` (249 bits)
+is folded, most significant bit first. The word carries the core's own
+requests as well as the beat, so an upset that changes only what a core asks
+for (a load or fetch address, for example) is found at the sync point even
+though both cores then receive the same data.
+
+.. table:: Fields of ``bya_sig_word_t``, most significant first
+
+   ============= ===== ==========================================================
+   Field         Width Value
+   ============= ===== ==========================================================
+   ``beat``      181   The commit beat, packed as ``bya_commit_beat_t``
+   ``data_req``  36    The data request accepted in the beat's span, packed as
+                       ``bya_data_req_t`` with ``valid`` set, or all zeros
+   ``fetch_xor`` 32    XOR of the addresses of every fetch request accepted in
+                       the beat's span, or zero
+   ============= ===== ==========================================================
+
+A request is accepted in a cycle where its ``valid`` and the matching ready of
+the same core's input bundle are both high. The checker's readies are the
+primary's, delayed by D, so a fault-free checker accepts the same requests D
+cycles later. The span of a beat runs from the cycle of the core's previous
+valid beat up to the cycle before this beat, so a request accepted in the same
+cycle as a beat counts toward the next beat. By rule 4 of section 3.2 a span
+holds at most one data request. The span of the first beat after reset starts
+at reset, and a rollback's flush starts both cores' spans again, so the first
+beat after a restore carries only requests accepted after the flush.
 
 4.3 Events that meet
 --------------------

@@ -152,6 +152,15 @@ package bya_pkg;
 
   localparam int unsigned COMMIT_BEAT_W = $bits(bya_commit_beat_t);
 
+  // One signature word per commit beat, with the requests since the last beat
+  typedef struct packed {
+    bya_commit_beat_t  beat;
+    bya_data_req_t     data_req;
+    logic [ADDR_W-1:0] fetch_xor;
+  } bya_sig_word_t;
+
+  localparam int unsigned SIG_WORD_W = $bits(bya_sig_word_t);
+
   typedef struct packed {
     logic                   active;
     logic                   write;

@@ -957,6 +957,8 @@ module bya_tb;
   `include "bya_tb_tests_devread.svh"
   `include "bya_tb_tests_regs.svh"
   `include "bya_tb_tests_campaign.svh"
+  `include "bya_tb_tests_reqpath.svh"
+  `include "bya_tb_tests_probe.svh"
 `ifndef BYA_NETLIST
   `include "bya_tb_tests_closure.svh"
 `else

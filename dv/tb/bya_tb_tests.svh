@@ -1672,6 +1672,8 @@
         if (!found) run_test_regs(name, found);
         if (!found) run_test_campaign(name, found);
         if (!found) run_test_closure(name, found);
+        if (!found) run_test_reqpath(name, found);
+        if (!found) run_test_probe(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase

@@ -3,23 +3,18 @@
 # ============================================================================
 
 [tasks]
-order prove pdr order_files
-fwd prove pdr fwd_files
-order_bmc3 bmc order_files
-fwd_bmc3 bmc fwd_files
+order prove order_files
+fwd prove fwd_files
 reach cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-order_bmc3: depth 20
-fwd_bmc3: depth 18
+prove: depth 2
 cover: mode cover
 cover: depth 24
 
 [engines]
-pdr: abc pdr
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

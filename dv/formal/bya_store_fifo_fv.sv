@@ -619,6 +619,288 @@ module bya_store_fifo_fv
   end
 
   // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // The shadow and the harness state are tied to the unit's pointers, entries
+  // and request state, so that k-induction closes. The encodings below are
+  // those of the unit's state enums.
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned EPOCHS = 2 ** EPOCH_ID_W;
+  localparam int unsigned RQ_PTR_W = $clog2(READ_OUTSTANDING);
+
+  localparam logic [1:0] ENTRY_FREE = 2'd0;
+  localparam logic [1:0] ENTRY_UNCONFIRMED = 2'd1;
+  localparam logic [1:0] ENTRY_CONFIRMED = 2'd2;
+  localparam logic [1:0] ENTRY_ISSUED = 2'd3;
+  localparam logic [2:0] REQ_IDLE = 3'd0;
+  localparam logic [2:0] REQ_STORE = 3'd1;
+  localparam logic [2:0] REQ_LOAD = 3'd2;
+  localparam logic [2:0] REQ_READ = 3'd6;
+  localparam logic [2:0] READ_LOAD = 3'd1;
+  localparam logic [2:0] READ_DROPPED = 3'd3;
+
+  logic [   PTR_W:0] issued_n;
+  logic [   PTR_W:0] confirmed_n;
+  logic [   PTR_W:0] stored_n;
+  logic [       2:0] request_state;
+  logic              reserved;
+  logic              rsp_q;
+  logic [RQ_PTR_W:0] read_count;
+  logic              aw_pending;
+  logic              w_pending;
+
+  assign issued_n      = u_store_fifo.u_entries.drain_q - u_store_fifo.u_entries.head_q;
+  assign confirmed_n   = u_store_fifo.u_entries.confirm_q - u_store_fifo.u_entries.head_q;
+  assign stored_n      = u_store_fifo.u_entries.tail_q - u_store_fifo.u_entries.head_q;
+  assign request_state = u_store_fifo.request_state_q;
+  assign reserved      = u_store_fifo.reserved_q;
+  assign rsp_q         = core_in_q.data_rsp_valid;
+  assign read_count    = u_store_fifo.u_read.read_tail_q - u_store_fifo.u_read.read_head_q;
+  assign aw_pending    = u_store_fifo.u_drain.aw_valid_q;
+  assign w_pending     = u_store_fifo.u_drain.w_valid_q;
+
+  // Entries against the shadow, oldest first
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'(stored_n) == 32'(shadow_n_q));
+      assert (issued_n <= confirmed_n);
+      assert (confirmed_n <= stored_n);
+      assert (32'(issued_n) == 32'(aw_ptr_q) + 32'(aw_pending));
+      assert (32'(issued_n) == 32'(w_ptr_q) + 32'(w_pending));
+      assert (32'(u_store_fifo.u_drain.outstanding_q) == 32'(issued_n));
+      assert (32'(stored_n) + 32'(reserved) <= DEPTH);
+      for (int k = 0; k < DEPTH; k++) begin
+        automatic logic [PTR_W-1:0] index;
+        automatic logic [      1:0] expected;
+        index = PTR_W'(u_store_fifo.u_entries.head_q + (PTR_W + 1)'(k));
+        if ((PTR_W + 1)'(k) >= stored_n) expected = ENTRY_FREE;
+        else if ((PTR_W + 1)'(k) < issued_n) expected = ENTRY_ISSUED;
+        else if ((PTR_W + 1)'(k) < confirmed_n) expected = ENTRY_CONFIRMED;
+        else expected = ENTRY_UNCONFIRMED;
+        assert (u_store_fifo.u_entries.state_q[index] == expected);
+        if ((PTR_W + 1)'(k) < stored_n) begin
+          assert (shadow_q[k].confirmed == ((PTR_W + 1)'(k) < confirmed_n));
+          assert (u_store_fifo.u_entries.word_q[index] == shadow_q[k].word);
+          assert (u_store_fifo.u_entries.data_q[index] == shadow_q[k].data);
+          assert (u_store_fifo.u_entries.strb_q[index] == shadow_q[k].strb);
+          assert (u_store_fifo.u_entries.epoch_q[index] == shadow_q[k].epoch);
+        end
+      end
+    end
+  end
+
+  // Unconfirmed stores carry live epochs, oldest first, and each epoch's
+  // count in the unit is its number of unconfirmed stores
+  always_comb begin
+    if (rst_ni) begin
+      for (int k = 0; k < QUEUE; k++) begin
+        if (QIDX_W'(k) < shadow_n_q && !shadow_q[k].confirmed) begin
+          assert (2'(shadow_q[k].epoch - oldest) <= unconf_q);
+          for (int j = k + 1; j < QUEUE; j++) begin
+            if (QIDX_W'(j) < shadow_n_q) begin
+              assert (!shadow_q[j].confirmed);
+              assert (2'(shadow_q[k].epoch - oldest) <= 2'(shadow_q[j].epoch - oldest));
+            end
+          end
+        end
+      end
+      for (int e = 0; e < EPOCHS; e++) begin
+        automatic int unsigned count;
+        count = 0;
+        for (int k = 0; k < QUEUE; k++) begin
+          if (QIDX_W'(k) < shadow_n_q && !shadow_q[k].confirmed
+              && shadow_q[k].epoch == bya_epoch_id_t'(e))
+            count++;
+        end
+        assert (32'(u_store_fifo.u_entries.epoch_count_q[e]) == count);
+      end
+    end
+  end
+
+  // Write channels hold the store their pointer names
+  always_comb begin
+    if (rst_ni) begin
+      if (aw_pending) begin
+        assert (u_store_fifo.u_drain.aw_word_q == aw_entry.word);
+      end
+      if (w_pending) begin
+        assert (u_store_fifo.u_drain.w_data_q == w_entry.data);
+        assert (u_store_fifo.u_drain.w_strb_q == w_entry.strb);
+      end
+      assert (!u_store_fifo.u_drain.b_ready_q || u_store_fifo.active_q);
+      assert (wait_q <= BOUND_W'(1));
+      if (!u_store_fifo.active_q) begin
+        assert (shadow_n_q == '0 && wait_q == '0 && core_q == CORE_IDLE && reads_q == '0);
+      end
+    end
+  end
+
+  // Core against the request state
+  always_comb begin
+    if (rst_ni) begin
+      assert (rb_q == RB_IDLE || core_in_q.halt);
+      assert (rb_q != RB_RESTORE || core_q == CORE_IDLE);
+      assert (!core_in_q.data_ready || u_store_fifo.active_q);
+      assert (request_state == REQ_IDLE || request_state == REQ_STORE
+              || request_state == REQ_LOAD || request_state == REQ_READ);
+      assert (!rsp_q || core_q == CORE_WAIT);
+      if (core_q != CORE_IDLE) begin
+        assert (req_q.valid);
+        if (NARROW) begin
+          assert (req_q.addr[ADDR_W-1:2] == watch_word_q || req_q.addr[ADDR_W-1:2] == other_word_q);
+        end
+        if (!req_q.write) begin
+          assert (req_q.size == 2'd2);
+          assert (!in_region(req_q.addr, cfg.dev_base, cfg.dev_mask));
+          assert (!in_region(req_q.addr, cfg.act_base, cfg.act_mask));
+        end
+      end
+      if (request_state != REQ_IDLE) begin
+        assert (u_store_fifo.request_q.addr == req_q.addr);
+        assert (u_store_fifo.request_q.size == req_q.size);
+      end
+      assert (answered_store_q == (core_q == CORE_COMMIT && req_q.write));
+      if (core_q == CORE_IDLE || core_q == CORE_REQ || core_q == CORE_COMMIT) begin
+        assert (request_state == REQ_IDLE);
+      end
+      if (core_q == CORE_IDLE || core_q == CORE_REQ) assert (!reserved);
+      if (core_q == CORE_COMMIT) assert (reserved == req_q.write);
+      if (core_q == CORE_WAIT && req_q.write) begin
+        assert (request_state == REQ_IDLE || request_state == REQ_STORE);
+        assert (request_state == REQ_STORE ? !reserved && !rsp_q
+                                           : reserved && (rsp_q || rb_q != RB_IDLE));
+      end
+      if (core_q == CORE_WAIT && !req_q.write) begin
+        assert (!reserved);
+        assert (request_state != REQ_STORE);
+        if (request_state == REQ_IDLE) assert (rsp_q || rb_q != RB_IDLE);
+      end
+    end
+  end
+
+  // Reads: loads only, and one live load read while the request waits on it
+  always_comb begin
+    if (rst_ni) begin
+      automatic int unsigned loads;
+      loads = 0;
+      assert (u_store_fifo.u_read.fetch_head_q == u_store_fifo.u_read.fetch_tail_q);
+      assert (u_store_fifo.u_read.fetch_owed_q == '0);
+      assert (32'(read_count) == 32'(reads_q) + 32'(u_store_fifo.u_read.ar_valid_q));
+      assert (32'(reads_q) <= READS);
+      for (int i = 0; i < READ_OUTSTANDING; i++) begin
+        automatic logic [RQ_PTR_W-1:0] index;
+        automatic logic [2:0] kind;
+        index = RQ_PTR_W'(u_store_fifo.u_read.read_head_q + (RQ_PTR_W + 1)'(i));
+        kind  = u_store_fifo.u_read.kind_q[index];
+        assert (kind == READ_LOAD || kind == READ_DROPPED);
+        if ((RQ_PTR_W + 1)'(i) < read_count && kind == READ_LOAD) begin
+          assert ((RQ_PTR_W + 1)'(i + 1) == read_count);
+          loads++;
+        end
+      end
+      assert (loads == 32'(request_state == REQ_READ));
+    end
+  end
+
+  // Byte ages: a byte is superseded exactly when a younger kept store wrote
+  // it, tagged with the oldest such store's epoch until that store is confirmed
+  always_comb begin
+    if (rst_ni && CHECK_FWD) begin
+      for (int k = 0; k < DEPTH; k++) begin
+        automatic logic [PTR_W-1:0] index;
+        index = PTR_W'(u_store_fifo.u_entries.head_q + (PTR_W + 1)'(k));
+        if (QIDX_W'(k) < shadow_n_q) begin
+          for (int b = 0; b < STRB_W; b++) begin
+            automatic logic          found;
+            automatic logic          younger_confirmed;
+            automatic bya_epoch_id_t younger_epoch;
+            found = 1'b0;
+            younger_confirmed = 1'b0;
+            younger_epoch = '0;
+            for (int j = k + 1; j < QUEUE; j++) begin
+              if (!found && QIDX_W'(j) < shadow_n_q && shadow_q[j].word == shadow_q[k].word
+                  && shadow_q[j].strb[b]) begin
+                found = 1'b1;
+                younger_confirmed = shadow_q[j].confirmed;
+                younger_epoch = shadow_q[j].epoch;
+              end
+            end
+            assert (u_store_fifo.u_entries.superseded_q[index][b] == found);
+            if (found) begin
+              assert (u_store_fifo.u_entries.final_q[index][b] == younger_confirmed);
+              if (!younger_confirmed) begin
+                assert (u_store_fifo.u_entries.superseder_q[index][b] == younger_epoch);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Load forwarding: lookup hits, forwarded byte and bus byte of the one
+  // outstanding load against in-order memory
+  logic             watch_load;
+  logic [DEPTH-1:0] watch_hits;
+  logic             load_fwd;
+  logic             covered;
+
+  assign watch_load = req_q.addr[ADDR_W-1:2] == watch_word_q;
+  assign watch_hits = u_store_fifo.u_fwd.hit_s1_q[watch_lane_q];
+  assign load_fwd   = u_store_fifo.u_fwd.s1_valid_q ? |watch_hits
+                                                    : u_store_fifo.u_fwd.fwd_mask_q_o[watch_lane_q];
+
+  always_comb begin
+    covered = 1'b0;
+    for (int k = 0; k < QUEUE; k++) begin
+      if (QIDX_W'(k) < shadow_n_q && shadow_q[k].word == watch_word_q
+          && shadow_q[k].strb[watch_lane_q])
+        covered = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && CHECK_FWD) begin
+      if (u_store_fifo.u_fwd.s1_valid_q) begin
+        assert (request_state == REQ_READ);
+        assert (u_store_fifo.u_read.ar_valid_q);
+        if (watch_load) begin
+          assert ((watch_hits & (watch_hits - 1'b1)) == '0);
+          assert (|watch_hits || !covered);
+          for (int i = 0; i < DEPTH; i++) begin
+            if (watch_hits[i]) begin
+              assert (lane_of(u_store_fifo.u_entries.data_q[i], watch_lane_q) == arch_q);
+            end
+          end
+        end
+      end
+      if (request_state == REQ_READ && !u_store_fifo.u_fwd.s1_valid_q && watch_load) begin
+        if (u_store_fifo.u_fwd.fwd_mask_q_o[watch_lane_q]) begin
+          assert (lane_of(u_store_fifo.u_fwd.fwd_data_q_o, watch_lane_q) == arch_q);
+        end else begin
+          assert (!covered);
+        end
+      end
+      if (request_state == REQ_READ) begin
+        if (u_store_fifo.u_read.ar_valid_q) begin
+          assert (u_store_fifo.u_read.ar_addr_q[ADDR_W-1:2] == req_q.addr[ADDR_W-1:2]);
+        end else begin
+          assert (reads_q != '0);
+          for (int i = 0; i < READS; i++) begin
+            if (RIDX_W'(i + 1) == reads_q) begin
+              assert (read_watch_q[i] == watch_load);
+              if (watch_load && !load_fwd) assert (read_byte_q[i] == memory_q);
+            end
+          end
+        end
+      end
+      if (rsp_q && core_q == CORE_WAIT && !req_q.write && watch_load) begin
+        assert (lane_of(core_in_q.data_rsp_data, watch_lane_q) == arch_q);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
   logic load_response;

@@ -16,8 +16,8 @@ FORMAL_TASKS := \
   bya_stagger:d1 \
   bya_stagger:d2 \
   bya_stagger:d3 \
-  bya_store_fifo:order_bmc3 \
-  bya_store_fifo:fwd_bmc3 \
+  bya_store_fifo:order \
+  bya_store_fifo:fwd \
   bya_store_fifo:reach \
   bya_replay_log:replay_bmc3 \
   bya_replay_log:reach
@@ -25,8 +25,6 @@ FORMAL_TASKS := \
 # Full proofs still undecided within the CI time limit. formal-full tries
 # each one with the engine of its file and with k-induction.
 FORMAL_FULL_TASKS := \
-  bya_store_fifo:order \
-  bya_store_fifo:fwd \
   bya_replay_log:replay
 
 .PHONY: formal formal-full

@@ -5,8 +5,12 @@
 module bya_store_fifo_prop_chk
   import bya_pkg::*;
 #(
-    parameter int unsigned DEPTH       = STORE_FIFO_DEPTH,
-    parameter int unsigned DRAIN_BOUND = 8
+    parameter  int unsigned DEPTH       = STORE_FIFO_DEPTH,
+    parameter  int unsigned DRAIN_BOUND = 8,
+    localparam int unsigned PTR_W       = $clog2(DEPTH),
+    localparam int unsigned WORD_W      = ADDR_W - 2,
+    localparam int unsigned EPOCHS      = 2 ** EPOCH_ID_W,
+    localparam int unsigned WOUT_W      = $clog2(WRITE_OUTSTANDING + 1)
 ) (
     // The checker reads only some fields of the port structs
     /* verilator lint_off UNUSEDSIGNAL */
@@ -32,8 +36,25 @@ module bya_store_fifo_prop_chk
     input logic             [STRB_W-1:0] axi_wstrb_o,
     input logic                          axi_wlast_o,
     input logic                          axi_bvalid_i,
-    input logic                          axi_bready_o
+    input logic                          axi_bready_o,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // unit state
+    input logic          [    PTR_W:0]             head_q,
+    input logic          [    PTR_W:0]             drain_q,
+    input logic          [    PTR_W:0]             confirm_q,
+    input logic          [    PTR_W:0]             tail_q,
+    input logic          [ EPOCHS-1:0][   PTR_W:0] epoch_count_q,
+    input logic          [2*DEPTH-1:0]             entry_state,
+    input logic          [  DEPTH-1:0][WORD_W-1:0] entry_word,
+    input logic          [  DEPTH-1:0][DATA_W-1:0] entry_data,
+    input logic          [  DEPTH-1:0][STRB_W-1:0] entry_strb,
+    input bya_epoch_id_t [  DEPTH-1:0]             entry_epoch,
+    input logic          [  DEPTH-1:0][STRB_W-1:0] superseded_q,
+    input logic          [  DEPTH-1:0][STRB_W-1:0] final_q,
+    input bya_epoch_id_t [  DEPTH-1:0][STRB_W-1:0] superseder_q,
+    input logic                                    reserved_q,
+    input logic          [ WOUT_W-1:0]             write_count_q
 );
 
   localparam int unsigned QUEUE = DEPTH + 1;
@@ -221,8 +242,121 @@ module bya_store_fifo_prop_chk
   end
 
   // ==========================================================================
+  // Unit state against the shadow
+  // ==========================================================================
+  // Entries from the head hold the shadow's stores in order: issued, then
+  // confirmed, then unconfirmed, then free. The encodings are those of the
+  // entry state enum.
+  localparam logic [1:0] ENTRY_FREE = 2'd0;
+  localparam logic [1:0] ENTRY_UNCONFIRMED = 2'd1;
+  localparam logic [1:0] ENTRY_CONFIRMED = 2'd2;
+  localparam logic [1:0] ENTRY_ISSUED = 2'd3;
+
+  logic [PTR_W:0] issued_n;
+  logic [PTR_W:0] confirmed_n;
+  logic [PTR_W:0] stored_n;
+  logic           entries_match;
+  logic           counts_match;
+  logic           ages_match;
+
+  assign issued_n    = drain_q - head_q;
+  assign confirmed_n = confirm_q - head_q;
+  assign stored_n    = tail_q - head_q;
+
+  always_comb begin
+    entries_match = 32'(stored_n) == 32'(shadow_n_q) && issued_n <= confirmed_n
+                  && confirmed_n <= stored_n;
+    for (int unsigned k = 0; k < DEPTH; k++) begin
+      automatic logic [PTR_W-1:0] index;
+      automatic logic [      1:0] expected;
+      index = PTR_W'(head_q + (PTR_W + 1)'(k));
+      if ((PTR_W + 1)'(k) >= stored_n) expected = ENTRY_FREE;
+      else if ((PTR_W + 1)'(k) < issued_n) expected = ENTRY_ISSUED;
+      else if ((PTR_W + 1)'(k) < confirmed_n) expected = ENTRY_CONFIRMED;
+      else expected = ENTRY_UNCONFIRMED;
+      if (entry_state[2*index+:2] != expected) entries_match = 1'b0;
+      if ((PTR_W + 1)'(k) < stored_n
+          && (entry_word[index] != shadow_q[k].word || entry_data[index] != shadow_q[k].data
+              || entry_strb[index] != shadow_q[k].strb || entry_epoch[index] != shadow_q[k].epoch
+              || shadow_q[k].confirmed != ((PTR_W + 1)'(k) < confirmed_n)))
+        entries_match = 1'b0;
+    end
+  end
+
+  // Each epoch's count is its number of unconfirmed stores
+  always_comb begin
+    counts_match = 1'b1;
+    for (int unsigned e = 0; e < EPOCHS; e++) begin
+      automatic int unsigned count;
+      count = 0;
+      for (int unsigned k = 0; k < QUEUE; k++) begin
+        if (QIDX_W'(k) < shadow_n_q && !shadow_q[k].confirmed
+            && shadow_q[k].epoch == bya_epoch_id_t'(e))
+          count++;
+      end
+      if (32'(epoch_count_q[e]) != count) counts_match = 1'b0;
+    end
+  end
+
+  // A byte is superseded exactly when a younger store wrote it, tagged with
+  // the oldest such store's epoch until that store is confirmed
+  always_comb begin
+    ages_match = 1'b1;
+    for (int unsigned k = 0; k < DEPTH; k++) begin
+      automatic logic [PTR_W-1:0] index;
+      index = PTR_W'(head_q + (PTR_W + 1)'(k));
+      if (QIDX_W'(k) < shadow_n_q) begin
+        for (int unsigned b = 0; b < STRB_W; b++) begin
+          automatic logic          found;
+          automatic logic          younger_confirmed;
+          automatic bya_epoch_id_t younger_epoch;
+          found = 1'b0;
+          younger_confirmed = 1'b0;
+          younger_epoch = '0;
+          for (int unsigned j = k + 1; j < QUEUE; j++) begin
+            if (!found && QIDX_W'(j) < shadow_n_q && shadow_q[j].word == shadow_q[k].word
+                && shadow_q[j].strb[b]) begin
+              found = 1'b1;
+              younger_confirmed = shadow_q[j].confirmed;
+              younger_epoch = shadow_q[j].epoch;
+            end
+          end
+          if (superseded_q[index][b] != found) ages_match = 1'b0;
+          if (found && final_q[index][b] != younger_confirmed) ages_match = 1'b0;
+          if (found && !younger_confirmed && superseder_q[index][b] != younger_epoch)
+            ages_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
+  a_entries_match_shadow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entries_match);
+
+  a_epoch_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) counts_match);
+
+  a_byte_ages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ages_match);
+
+  a_slot_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(stored_n) + 32'(reserved_q) <= DEPTH);
+
+  a_write_channels :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(write_count_q) == 32'(issued_n)
+                   && 32'(issued_n) == 32'(aw_ptr_q) + 32'(axi_awvalid_o)
+                   && 32'(issued_n) == 32'(w_ptr_q) + 32'(axi_wvalid_o));
+
+  a_write_channels_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!axi_awvalid_o || axi_awaddr_o[ADDR_W-1:2] == shadow_q[aw_ptr_q].word)
+                   && (!axi_wvalid_o || (axi_wdata_o == shadow_q[w_ptr_q].data
+                                         && axi_wstrb_o == shadow_q[w_ptr_q].strb)));
+
   a_aw_confirmed_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aw_fire |-> aw_ptr_q < shadow_n_q && shadow_q[aw_ptr_q].confirmed
@@ -286,5 +420,20 @@ bind bya_store_fifo bya_store_fifo_prop_chk #(
     .axi_wstrb_o        (axi_wstrb_o),
     .axi_wlast_o        (axi_wlast_o),
     .axi_bvalid_i       (axi_bvalid_i),
-    .axi_bready_o       (axi_bready_o)
+    .axi_bready_o       (axi_bready_o),
+    .head_q             (u_entries.head_q),
+    .drain_q            (u_entries.drain_q),
+    .confirm_q          (u_entries.confirm_q),
+    .tail_q             (u_entries.tail_q),
+    .epoch_count_q      (u_entries.epoch_count_q),
+    .entry_state        ((2 * DEPTH)'(u_entries.state_q)),
+    .entry_word         (u_entries.word_q),
+    .entry_data         (u_entries.data_q),
+    .entry_strb         (u_entries.strb_q),
+    .entry_epoch        (u_entries.epoch_q),
+    .superseded_q       (u_entries.superseded_q),
+    .final_q            (u_entries.final_q),
+    .superseder_q       (u_entries.superseder_q),
+    .reserved_q         (reserved_q),
+    .write_count_q      (u_drain.outstanding_q)
 );

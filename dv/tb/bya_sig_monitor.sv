@@ -1,5 +1,5 @@
 // ============================================================================
-// bya_sig_monitor.sv : independent CRC-64 of both commit streams
+// bya_sig_monitor.sv : independent CRC-64 of both signature streams
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -10,7 +10,13 @@ module bya_sig_monitor
     input logic             clk_i,
     input logic             rst_ni,
     input bya_commit_beat_t pri_commit_i,
+    input bya_fetch_req_t   pri_fetch_req_i,
+    input bya_data_req_t    pri_data_req_i,
+    input bya_core_in_t     pri_core_in_i,
     input bya_commit_beat_t chk_commit_i,
+    input bya_fetch_req_t   chk_fetch_req_i,
+    input bya_data_req_t    chk_data_req_i,
+    input bya_core_in_t     chk_core_in_i,
     // Epoch boundaries and the compared signatures, taken from the design
     input bya_close_t       close_i,
     input logic             flush_i,
@@ -31,18 +37,29 @@ module bya_sig_monitor
     bya_sig_t chk_sig;
   } pair_t;
 
+  // Requests of one core since its last beat, and its open epoch
+  typedef struct {
+    bya_data_req_t     data_req;
+    logic [ADDR_W-1:0] fetch_xor;
+    bya_sig_word_t     word_q;
+    bya_sig_t          crc;
+    int unsigned       count;
+  } core_t;
+
   int unsigned error_count;
   int unsigned primary_closes;
   int unsigned compares;
+  int unsigned words_with_data;
+  int unsigned words_with_fetch;
 
   // ==========================================================================
   // Bit-serial CRC-64
   // ==========================================================================
-  function automatic bya_sig_t fold(bya_sig_t crc, bya_commit_beat_t beat);
-    logic [COMMIT_BEAT_W-1:0] bits;
-    logic                     feedback;
-    bits = beat;
-    for (int i = COMMIT_BEAT_W - 1; i >= 0; i--) begin
+  function automatic bya_sig_t fold(bya_sig_t crc, bya_sig_word_t word);
+    logic [SIG_WORD_W-1:0] bits;
+    logic                  feedback;
+    bits = word;
+    for (int i = SIG_WORD_W - 1; i >= 0; i--) begin
       feedback = crc[63] ^ bits[i];
       crc      = {crc[62:0], 1'b0} ^ (feedback ? POLY : 64'd0);
     end
@@ -78,29 +95,65 @@ module bya_sig_monitor
   end
 
   // ==========================================================================
+  // Signature word of one core
+  // ==========================================================================
+  function automatic void core_reset(ref core_t core);
+    core.data_req  = '0;
+    core.fetch_xor = '0;
+    core.word_q    = '0;
+    core.crc       = '1;
+    core.count     = 0;
+  endfunction
+
+  // A beat closes its span, so a request accepted in the beat's own cycle
+  // goes into the next word
+  function automatic void core_sample(ref core_t core, input string name,
+                                      input bya_commit_beat_t beat, input bya_fetch_req_t fetch,
+                                      input bya_data_req_t data, input bya_core_in_t core_in);
+    if (beat.valid) begin
+      core.word_q.beat      = beat;
+      core.word_q.data_req  = core.data_req;
+      core.word_q.fetch_xor = core.fetch_xor;
+      if (core.data_req.valid) words_with_data++;
+      if (core.fetch_xor != '0) words_with_fetch++;
+      core.data_req  = '0;
+      core.fetch_xor = '0;
+    end else begin
+      core.word_q = '0;
+    end
+
+    if (data.valid && core_in.data_ready) begin
+      if (core.data_req.valid) report($sformatf("%s: second data request in one span", name));
+      core.data_req = data;
+    end
+    if (fetch.valid && core_in.fetch_ready) core.fetch_xor ^= fetch.addr;
+  endfunction
+
+  // Fold of the word sampled in the previous cycle, and its instruction count
+  function automatic bya_sig_t core_crc_after(core_t core);
+    return core.word_q.beat.valid ? fold(core.crc, core.word_q) : core.crc;
+  endfunction
+
+  function automatic int unsigned core_count_after(core_t core);
+    return core.count + int'(core.word_q.beat.valid && core.word_q.beat.last);
+  endfunction
+
+  // ==========================================================================
   // Epoch tracking
   // ==========================================================================
-  // Beats are folded one cycle after the port, where the design folds them,
+  // Words are folded one cycle after the port, where the design folds them,
   // so a close applies to the beat of its own cycle.
-  bya_commit_beat_t pri_beat_q;
-  bya_commit_beat_t chk_beat_q;
-  logic             flush_q;
-  bya_sig_t         pri_crc;
-  bya_sig_t         chk_crc;
-  int unsigned      pri_count;
-  int unsigned      chk_count;
-  epoch_t           closed     [$];
-  pair_t            expected   [$];
+  core_t       primary_core;
+  core_t       checker_core;
+  logic        flush_q;
+  epoch_t      closed   [$];
+  pair_t       expected [$];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pri_beat_q = '0;
-      chk_beat_q = '0;
-      flush_q    = 1'b0;
-      pri_crc    = '1;
-      chk_crc    = '1;
-      pri_count  = 0;
-      chk_count  = 0;
+      core_reset(primary_core);
+      core_reset(checker_core);
+      flush_q = 1'b0;
       closed.delete();
       expected.delete();
     end else begin
@@ -134,16 +187,16 @@ module bya_sig_monitor
         end
       end
 
-      pri_after       = pri_beat_q.valid ? fold(pri_crc, pri_beat_q) : pri_crc;
-      chk_after       = chk_beat_q.valid ? fold(chk_crc, chk_beat_q) : chk_crc;
-      pri_count_after = pri_count + int'(pri_beat_q.valid && pri_beat_q.last);
-      chk_count_after = chk_count + int'(chk_beat_q.valid && chk_beat_q.last);
+      pri_after       = core_crc_after(primary_core);
+      chk_after       = core_crc_after(checker_core);
+      pri_count_after = core_count_after(primary_core);
+      chk_count_after = core_count_after(checker_core);
 
       if (flush_i) begin
-        pri_crc   = '1;
-        chk_crc   = '1;
-        pri_count = 0;
-        chk_count = 0;
+        primary_core.crc   = '1;
+        checker_core.crc   = '1;
+        primary_core.count = 0;
+        checker_core.count = 0;
         closed.delete();
         expected.delete();
       end else begin
@@ -153,11 +206,11 @@ module bya_sig_monitor
             closed.push_back('{signature: pri_after, count: pri_count_after});
             primary_closes++;
           end
-          pri_crc   = '1;
-          pri_count = 0;
+          primary_core.crc   = '1;
+          primary_core.count = 0;
         end else begin
-          pri_crc   = pri_after;
-          pri_count = pri_count_after;
+          primary_core.crc   = pri_after;
+          primary_core.count = pri_count_after;
         end
 
         // Checker close at the instruction count of the oldest primary epoch
@@ -165,23 +218,35 @@ module bya_sig_monitor
           epoch_t epoch;
           epoch = closed.pop_front();
           expected.push_back('{pri_sig: epoch.signature, chk_sig: chk_after});
-          chk_crc   = '1;
-          chk_count = 0;
+          checker_core.crc   = '1;
+          checker_core.count = 0;
         end else begin
-          chk_crc   = chk_after;
-          chk_count = chk_count_after;
+          checker_core.crc   = chk_after;
+          checker_core.count = chk_count_after;
         end
       end
 
-      flush_q    = flush_i;
-      pri_beat_q = pri_commit_i;
-      chk_beat_q = chk_commit_i;
+      flush_q = flush_i;
+      core_sample(primary_core, "primary", pri_commit_i, pri_fetch_req_i, pri_data_req_i,
+                  pri_core_in_i);
+      core_sample(checker_core, "checker", chk_commit_i, chk_fetch_req_i, chk_data_req_i,
+                  chk_core_in_i);
+
+      // The flush drops every request accepted up to it
+      if (flush_i) begin
+        primary_core.data_req  = '0;
+        primary_core.fetch_xor = '0;
+        checker_core.data_req  = '0;
+        checker_core.fetch_xor = '0;
+      end
     end
   end
 
   final begin
     $display("sig_monitor: %0d primary closes, %0d compares checked, %0d errors", primary_closes,
              compares, error_count);
+    $display("sig_monitor: %0d words with a data request, %0d with fetch addresses",
+             words_with_data, words_with_fetch);
   end
 
 endmodule

@@ -62,6 +62,13 @@ module bya_core_model
   int unsigned            load_request = 0;
   int unsigned            load_at;
   logic [XLEN-1:0]        load_mask;
+  int unsigned            data_req_request = 0;
+  int unsigned            data_req_at;
+  logic [ADDR_W-1:0]      data_req_mask;
+  logic [SIZE_W-1:0]      data_req_size_mask;
+  int unsigned            fetch_req_request = 0;
+  int unsigned            fetch_req_at;
+  logic [ADDR_W-1:0]      fetch_req_mask;
 
   // ==========================================================================
   // Model state (written by the clocked process only)
@@ -86,6 +93,7 @@ module bya_core_model
   int unsigned      fetch_target;
   int unsigned      fetch_queue    [$];
   bit               fetch_error    [$];
+  logic [XLEN-1:0]  fetch_word     [$];
   int unsigned      fetch_received;
 
   bit               data_outstanding;
@@ -109,6 +117,9 @@ module bya_core_model
   int unsigned      register_served = 0;
   int unsigned      commit_served   = 0;
   int unsigned      load_served     = 0;
+  int unsigned      data_req_served = 0;
+  int unsigned      fetch_req_served = 0;
+  int unsigned      wrong_fetch_words = 0;
 
   // ==========================================================================
   // Outputs
@@ -180,6 +191,26 @@ module bya_core_model
     load_request++;
   endtask
 
+  // Address or size of the data request of a record. The commit keeps the
+  // trace's address and size, and a load takes its lanes from the word that
+  // the wrong request read.
+  task automatic corrupt_data_request(int unsigned at_instr, logic [31:0] addr_mask,
+                                      logic [1:0] size_mask = '0);
+    data_req_at        = at_instr;
+    data_req_mask      = addr_mask;
+    data_req_size_mask = size_mask;
+    data_req_request++;
+  endtask
+
+  // Fetch address of a record. A core that receives another word than the
+  // trace's executes the trace's instruction with its result, or its store
+  // data, XORed by the difference of the two words.
+  task automatic corrupt_fetch(int unsigned at_instr, logic [31:0] addr_mask);
+    fetch_req_at   = at_instr;
+    fetch_req_mask = addr_mask;
+    fetch_req_request++;
+  endtask
+
   // ==========================================================================
   // Trace loading
   // ==========================================================================
@@ -232,6 +263,7 @@ module bya_core_model
     beat_number      = 0;
     fetch_queue.delete();
     fetch_error.delete();
+    fetch_word.delete();
     fetch_received   = 0;
     fetch_next       = next_fetchable(position);
     fetch_target     = NONE;
@@ -356,13 +388,18 @@ module bya_core_model
     logic [DATA_W-1:0] lanes;
     logic [XLEN-1:0]   next_pc;
     logic [IMAGE_IDX_W-1:0] index;
+    logic [XLEN-1:0]   word_taint;
     int                last_register;
     bit                check;
 
     record       = trace[position];
     result_taint = source_taint(record);
     next_pc      = record.next_pc;
+    word_taint   = '0;
     beats.delete();
+    if (!record.trap && fetch_word.size() != 0 && fetch_word[0] !== record.insn) begin
+      word_taint = fetch_word[0] ^ record.insn;
+    end
 
     if (load_request != load_served && load_at == position
         && !(record.mem_valid && !record.mem_write)) begin
@@ -417,6 +454,7 @@ module bya_core_model
       KIND_STORE: result_taint = '0;
       default: ;
     endcase
+    if (record.kind inside {KIND_PLAIN, KIND_LOAD}) result_taint = result_taint ^ word_taint;
 
     // One beat per image write
     for (int unsigned write = record.write_first;
@@ -459,7 +497,7 @@ module bya_core_model
       beat.mem_addr  = addr;
       if (record.mem_write) begin
         store_raw      = (record.mem_data >> (8 * record.mem_addr[1:0]))
-                       ^ taint[record.source_b];
+                       ^ taint[record.source_b] ^ word_taint;
         store_raw      = store_raw & size_mask(record.mem_size);
         beat.mem_wdata = store_raw << (8 * addr[1:0]);
         beat.mem_wstrb = lane_strobe(addr, record.mem_size);
@@ -510,6 +548,7 @@ module bya_core_model
     if (!record.trap) begin
       void'(fetch_queue.pop_front());
       void'(fetch_error.pop_front());
+      void'(fetch_word.pop_front());
       fetch_received--;
     end
     position++;
@@ -633,10 +672,14 @@ module bya_core_model
           if (!expect_access_fault) begin
             report_error($sformatf("fetch access fault at 0x%08h", trace[index].pc));
           end
+        end else if (core_in_i.fetch_rsp_data !== trace[index].insn && fault_window &&
+                     !$isunknown(core_in_i.fetch_rsp_data)) begin
+          wrong_fetch_words++;
         end else if (core_in_i.fetch_rsp_data !== trace[index].insn) begin
           report_error($sformatf("fetch of 0x%08h returned 0x%08h, trace 0x%08h",
                                  trace[index].pc, core_in_i.fetch_rsp_data, trace[index].insn));
         end
+        fetch_word[fetch_received] = core_in_i.fetch_rsp_data;
         fetch_received++;
       end else begin
         stray_response("fetch");
@@ -651,6 +694,7 @@ module bya_core_model
     if (presented_fetch && core_in_i.fetch_ready) begin
       fetch_queue.push_back(fetch_target);
       fetch_error.push_back(1'b0);
+      fetch_word.push_back('0);
       fetch_d.valid = 1'b0;
     end
 
@@ -716,6 +760,12 @@ module bya_core_model
       data_d.size  = record.mem_size;
       data_d.addr  = access_addr(record);
       data_addr    = data_d.addr;
+      if (data_req_request != data_req_served && data_req_at == position) begin
+        data_d.addr     = data_d.addr ^ data_req_mask;
+        data_d.size     = data_d.size ^ data_req_size_mask;
+        data_req_served = data_req_request;
+        fault_window    = 1'b1;
+      end
     end
 
     plan_fetch();
@@ -728,6 +778,11 @@ module bya_core_model
     fetch_next    = next_fetchable(fetch_next + 1);
     fetch_d.valid = 1'b1;
     fetch_d.addr  = trace[fetch_target].pc;
+    if (fetch_req_request != fetch_req_served && fetch_req_at == fetch_target) begin
+      fetch_d.addr     = fetch_d.addr ^ fetch_req_mask;
+      fetch_req_served = fetch_req_request;
+      fault_window     = 1'b1;
+    end
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin : clocked

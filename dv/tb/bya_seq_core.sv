@@ -39,7 +39,9 @@ module bya_seq_core
     INJ_REGISTER,
     INJ_HANG,
     INJ_REQUEST,
-    INJ_ADDRESS
+    INJ_ADDRESS,
+    INJ_REQUEST_SIZE,
+    INJ_FETCH
   } inject_kind_e;
 
   typedef struct {
@@ -64,6 +66,10 @@ module bya_seq_core
   bit               check_device_loads;
   int unsigned      rewind_count;
   int unsigned      access_faults;
+  int unsigned      wrong_fetch_words;
+
+  // Instruction words a test has placed in memory, by PC
+  logic      [31:0] program_words [logic [31:0]];
 
   // ==========================================================================
   // Architectural state
@@ -83,6 +89,9 @@ module bya_seq_core
   logic      [31:0] clean_load_value;
   logic      [31:0] request_mask;
   logic      [31:0] address_mask;
+  logic      [ 1:0] request_size_mask;
+  logic      [31:0] fetch_mask;
+  logic      [31:0] word_difference;
   bit               restore_seen;
   bit               at_boundary;
   bit               rewind_failed;
@@ -114,8 +123,28 @@ module bya_seq_core
     injections.push_back('{INJ_LOAD, at_instr, 0, xor_mask, 0});
   endfunction
 
-  function automatic void corrupt_request(int unsigned at_instr, logic [31:0] xor_mask);
-    injections.push_back('{INJ_REQUEST, at_instr, 0, xor_mask, 0});
+  // Address of a data request only; the commit keeps the program's address
+  function automatic void corrupt_request(int unsigned at_instr, logic [31:0] xor_mask,
+                                          int unsigned rewinds = 0);
+    injections.push_back('{INJ_REQUEST, at_instr, 0, xor_mask, rewinds});
+  endfunction
+
+  // Size of a data request only; the commit keeps the program's size
+  function automatic void corrupt_request_size(int unsigned at_instr, logic [1:0] size_xor,
+                                               int unsigned rewinds = 0);
+    injections.push_back('{INJ_REQUEST_SIZE, at_instr, 0, 32'(size_xor), rewinds});
+  endfunction
+
+  // Fetch address of an instruction. Every core that receives a word other
+  // than the one the test placed at the PC executes the program's
+  // instruction with its result XORed by the difference of the two words.
+  function automatic void corrupt_fetch(int unsigned at_instr, logic [31:0] xor_mask,
+                                        int unsigned rewinds = 0);
+    injections.push_back('{INJ_FETCH, at_instr, 0, xor_mask, rewinds});
+  endfunction
+
+  function automatic void set_program_word(logic [31:0] pc, logic [31:0] word);
+    program_words[pc] = word;
   endfunction
 
   // Address of a load or store, in its request and its commit, as from a
@@ -335,6 +364,21 @@ module bya_seq_core
     else beats[$].next_pc ^= mask;
   endfunction
 
+  // A wrong instruction word changes the result: the first image word, else
+  // the store data. An instruction with neither hides it.
+  function automatic void apply_word_difference();
+    if (word_difference == '0) return;
+    foreach (beats[i]) begin
+      if (beats[i].rd_valid) begin
+        beats[i].rd_value ^= word_difference;
+        word_difference = '0;
+        return;
+      end
+    end
+    if (beats[$].mem_valid && beats[$].mem_write) beats[$].mem_wdata ^= word_difference;
+    word_difference = '0;
+  endfunction
+
   // ==========================================================================
   // Instruction boundary
   // ==========================================================================
@@ -350,6 +394,9 @@ module bya_seq_core
     if (take_injection(INJ_REGISTER, mask, index)) image[index] ^= mask;
     if (!take_injection(INJ_REQUEST, request_mask, index)) request_mask = '0;
     if (!take_injection(INJ_ADDRESS, address_mask, index)) address_mask = '0;
+    if (take_injection(INJ_REQUEST_SIZE, mask, index)) request_size_mask = mask[1:0];
+    else request_size_mask = '0;
+    if (!take_injection(INJ_FETCH, fetch_mask, index)) fetch_mask = '0;
     if (handler_step < 0 && op_index >= program_ops.size()) begin
       state = S_DONE;
       return;
@@ -383,6 +430,7 @@ module bya_seq_core
     seq_op_t op;
     if (handler_step >= 0) begin
       build_handler_step();
+      apply_word_difference();
       apply_commit_injection();
       state = S_BEAT;
       return;
@@ -393,6 +441,7 @@ module bya_seq_core
       return;
     end
     build_op(op);
+    apply_word_difference();
     apply_commit_injection();
     state = S_BEAT;
   endfunction
@@ -496,6 +545,9 @@ module bya_seq_core
       gap_left      = 0;
       request_mask  = '0;
       address_mask  = '0;
+      request_size_mask = '0;
+      fetch_mask    = '0;
+      word_difference = '0;
       restore_seen  = 1'b0;
       at_boundary   = 1'b0;
       rewind_failed = 1'b0;
@@ -512,6 +564,7 @@ module bya_seq_core
       if (restore_i.active) begin
         if (restore_i.write) image[restore_i.index] = restore_i.value;
         beats.delete();
+        word_difference = '0;
         restore_seen = 1'b1;
         state        = S_NEXT;
       end else begin
@@ -551,6 +604,11 @@ module bya_seq_core
               apply_commit_injection();
               state = S_BEAT;
             end else begin
+              if (program_words.exists(fetch_pc) &&
+                  core_in_i.fetch_rsp_data !== program_words[fetch_pc]) begin
+                word_difference = core_in_i.fetch_rsp_data ^ program_words[fetch_pc];
+                wrong_fetch_words++;
+              end
               after_fetch();
             end
           end
@@ -574,6 +632,7 @@ module bya_seq_core
               end
               build_op(op);
             end
+            apply_word_difference();
             apply_commit_injection();
             state = S_BEAT;
           end
@@ -608,12 +667,13 @@ module bya_seq_core
 
       beat_q        <= (state == S_BEAT && beats.size() != 0) ? beats[0] : '0;
       fetch_valid_q <= (state == S_FREQ);
-      fetch_addr_q  <= fetch_pc;
+      fetch_addr_q  <= fetch_pc ^ fetch_mask;
       if (state == S_DREQ) begin
         op = program_ops[op_index];
         data_req_q.valid <= 1'b1;
         data_req_q.write <= (op.kind == OP_STORE);
-        data_req_q.size  <= (op.kind == OP_STORE) ? store_size(op.wstrb) : op.size;
+        data_req_q.size  <= ((op.kind == OP_STORE) ? store_size(op.wstrb) : op.size) ^
+                            request_size_mask;
         data_req_q.addr  <= ((op.kind == OP_STORE) ? store_addr(op.addr ^ address_mask, op.wstrb) :
                              op.addr ^ address_mask) ^ request_mask;
       end else begin

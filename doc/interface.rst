@@ -144,13 +144,16 @@ block relies on them and the testbench core models implement them.
    pending, enabled interrupt at a boundary takes it there. A trap entry is an
    instruction with beats for ``mepc``, ``mcause``, ``mtval`` and
    ``mstatus``, and its last beat has ``trap`` set.
-7. While ``restore.active`` is high the core drops its in-flight requests and
-   pipeline, ignores responses and writes ``restore.value`` into image word
+7. While ``restore.active`` is high the core presents no commit beat and no
+   request, drops its in-flight requests and pipeline, ignores responses and
+   writes ``restore.value`` into image word
    ``restore.index`` in every cycle with ``restore.write``. When ``active``
    falls the core resumes at the restored PC in the next cycle, unless
    ``halt`` is high.
 8. A WFI commit has ``wfi`` set. The core is idle after WFI from that commit
    until its next commit.
+9. While its own reset is asserted, a core presents no commit beat and no
+   request.
 
 3.3 Timing of halt
 ------------------
@@ -245,25 +248,33 @@ though both cores then receive the same data.
 
 .. table:: Fields of ``bya_sig_word_t``, most significant first
 
-   ============= ===== ==========================================================
-   Field         Width Value
-   ============= ===== ==========================================================
-   ``beat``      181   The commit beat, packed as ``bya_commit_beat_t``
-   ``data_req``  36    The data request accepted in the beat's span, packed as
-                       ``bya_data_req_t`` with ``valid`` set, or all zeros
-   ``fetch_xor`` 32    XOR of the addresses of every fetch request accepted in
-                       the beat's span, or zero
-   ============= ===== ==========================================================
+   ============== ===== =========================================================
+   Field          Width Value
+   ============== ===== =========================================================
+   ``beat``       181   The commit beat, packed as ``bya_commit_beat_t``
+   ``data_fold``  36    Fold of the data requests accepted in the beat's span,
+                        each packed as ``bya_data_req_t`` with ``valid`` set
+   ``fetch_fold`` 32    Fold of the addresses of the fetch requests accepted
+                        in the beat's span
+   ============== ===== =========================================================
+
+A fold starts at zero, and each request r of the span, in the order of
+acceptance, turns the fold f into (f rotated left by one bit) XOR r, within
+the field's width. A span with one data request therefore carries exactly that
+request, and a span without requests carries zero. The rotation keeps a
+repeated address error or two requests in swapped order from cancelling.
 
 A request is accepted in a cycle where its ``valid`` and the matching ready of
 the same core's input bundle are both high. The checker's readies are the
 primary's, delayed by D, so a fault-free checker accepts the same requests D
 cycles later. The span of a beat runs from the cycle of the core's previous
 valid beat up to the cycle before this beat, so a request accepted in the same
-cycle as a beat counts toward the next beat. By rule 4 of section 3.2 a span
-holds at most one data request. The span of the first beat after reset starts
-at reset, and a rollback's flush starts both cores' spans again, so the first
-beat after a restore carries only requests accepted after the flush.
+cycle as a beat counts toward the next beat. An epoch close does not end a
+span, so requests accepted after an epoch's last beat count toward the first
+beat of the next epoch. The span of the first beat after reset starts at
+reset. After a rollback, requests accepted up to the last cycle with
+``restore.active`` high are never folded, and the span of each core's first
+beat after the restore starts in the first cycle with ``restore.active`` low.
 
 4.3 Events that meet
 --------------------
@@ -286,7 +297,12 @@ Every transfer is a single beat (``axlen`` 0, ``axburst`` INCR) on a 32-bit
 bus with one ID per direction, so responses return in order. Several reads
 and several writes may be outstanding. Fetches are word reads with
 ``arprot`` 3'b100. Loads use ``arprot`` 3'b000 and stores ``awprot`` 3'b000.
-A response other than OKAY on R is returned to the core as an access fault.
+A response other than OKAY on R is returned to the core as an access fault. A
+fetch whose address is device-class (section 5.3) is never issued on AR. It is
+answered in its turn among the outstanding reads, as an access fault with
+``fetch_rsp_err`` set and data zero, at least one cycle after acceptance. Code
+must therefore never be placed in the device or actuator region, and an upset
+fetch address that points at a device register reads nothing from it.
 A response other than OKAY on B is recorded in STATUS and WERR_ADDR and does
 not roll back, because the store was confirmed.
 

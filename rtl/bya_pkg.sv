@@ -152,11 +152,13 @@ package bya_pkg;
 
   localparam int unsigned COMMIT_BEAT_W = $bits(bya_commit_beat_t);
 
-  // One signature word per commit beat, with the requests since the last beat
+  localparam int unsigned DATA_REQ_W = $bits(bya_data_req_t);
+
+  // One signature word per commit beat, with the requests folded since the last beat
   typedef struct packed {
-    bya_commit_beat_t  beat;
-    bya_data_req_t     data_req;
-    logic [ADDR_W-1:0] fetch_xor;
+    bya_commit_beat_t      beat;
+    logic [DATA_REQ_W-1:0] data_fold;
+    logic [ADDR_W-1:0]     fetch_fold;
   } bya_sig_word_t;
 
   localparam int unsigned SIG_WORD_W = $bits(bya_sig_word_t);

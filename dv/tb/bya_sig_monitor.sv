@@ -13,10 +13,12 @@ module bya_sig_monitor
     input bya_fetch_req_t   pri_fetch_req_i,
     input bya_data_req_t    pri_data_req_i,
     input bya_core_in_t     pri_core_in_i,
+    input bya_restore_t     pri_restore_i,
     input bya_commit_beat_t chk_commit_i,
     input bya_fetch_req_t   chk_fetch_req_i,
     input bya_data_req_t    chk_data_req_i,
     input bya_core_in_t     chk_core_in_i,
+    input bya_restore_t     chk_restore_i,
     // Epoch boundaries and the compared signatures, taken from the design
     input bya_close_t       close_i,
     input logic             flush_i,
@@ -39,9 +41,10 @@ module bya_sig_monitor
 
   // Requests of one core since its last beat, and its open epoch
   typedef struct {
-    bya_data_req_t     data_req;
-    logic [ADDR_W-1:0] fetch_xor;
-    bya_sig_word_t     word_q;
+    logic [DATA_REQ_W-1:0] data_fold;
+    logic [ADDR_W-1:0]     fetch_fold;
+    int unsigned           data_requests;
+    bya_sig_word_t         word_q;
     bya_sig_t          crc;
     int unsigned       count;
   } core_t;
@@ -98,35 +101,57 @@ module bya_sig_monitor
   // Signature word of one core
   // ==========================================================================
   function automatic void core_reset(ref core_t core);
-    core.data_req  = '0;
-    core.fetch_xor = '0;
+    core_span_restart(core);
     core.word_q    = '0;
     core.crc       = '1;
     core.count     = 0;
   endfunction
 
+  function automatic void core_span_restart(ref core_t core);
+    core.data_fold     = '0;
+    core.fetch_fold    = '0;
+    core.data_requests = 0;
+  endfunction
+
+  // Each request rotates the fold left by one bit, then is XORed in
+  function automatic logic [DATA_REQ_W-1:0] data_fold_next(logic [DATA_REQ_W-1:0] fold,
+                                                           bya_data_req_t request);
+    return {fold[DATA_REQ_W-2:0], fold[DATA_REQ_W-1]} ^ request;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] fetch_fold_next(logic [ADDR_W-1:0] fold,
+                                                        logic [ADDR_W-1:0] addr);
+    return {fold[ADDR_W-2:0], fold[ADDR_W-1]} ^ addr;
+  endfunction
+
   // A beat closes its span, so a request accepted in the beat's own cycle
-  // goes into the next word
+  // goes into the next word. Up to the last cycle of a restore nothing is
+  // folded.
   function automatic void core_sample(ref core_t core, input string name,
                                       input bya_commit_beat_t beat, input bya_fetch_req_t fetch,
-                                      input bya_data_req_t data, input bya_core_in_t core_in);
+                                      input bya_data_req_t data, input bya_core_in_t core_in,
+                                      input bya_restore_t restore);
     if (beat.valid) begin
-      core.word_q.beat      = beat;
-      core.word_q.data_req  = core.data_req;
-      core.word_q.fetch_xor = core.fetch_xor;
-      if (core.data_req.valid) words_with_data++;
-      if (core.fetch_xor != '0) words_with_fetch++;
-      core.data_req  = '0;
-      core.fetch_xor = '0;
+      core.word_q.beat       = beat;
+      core.word_q.data_fold  = core.data_fold;
+      core.word_q.fetch_fold = core.fetch_fold;
+      if (core.data_requests != 0) words_with_data++;
+      if (core.fetch_fold != '0) words_with_fetch++;
+      if (restore.active) report($sformatf("%s: commit beat during a restore", name));
+      core_span_restart(core);
     end else begin
       core.word_q = '0;
     end
 
     if (data.valid && core_in.data_ready) begin
-      if (core.data_req.valid) report($sformatf("%s: second data request in one span", name));
-      core.data_req = data;
+      if (core.data_requests != 0) report($sformatf("%s: second data request in one span", name));
+      core.data_fold = data_fold_next(core.data_fold, data);
+      core.data_requests++;
     end
-    if (fetch.valid && core_in.fetch_ready) core.fetch_xor ^= fetch.addr;
+    if (fetch.valid && core_in.fetch_ready) begin
+      core.fetch_fold = fetch_fold_next(core.fetch_fold, fetch.addr);
+    end
+    if (restore.active) core_span_restart(core);
   endfunction
 
   // Fold of the word sampled in the previous cycle, and its instruction count
@@ -228,17 +253,9 @@ module bya_sig_monitor
 
       flush_q = flush_i;
       core_sample(primary_core, "primary", pri_commit_i, pri_fetch_req_i, pri_data_req_i,
-                  pri_core_in_i);
+                  pri_core_in_i, pri_restore_i);
       core_sample(checker_core, "checker", chk_commit_i, chk_fetch_req_i, chk_data_req_i,
-                  chk_core_in_i);
-
-      // The flush drops every request accepted up to it
-      if (flush_i) begin
-        primary_core.data_req  = '0;
-        primary_core.fetch_xor = '0;
-        checker_core.data_req  = '0;
-        checker_core.fetch_xor = '0;
-      end
+                  chk_core_in_i, chk_restore_i);
     end
   end
 

@@ -45,8 +45,8 @@ module bya_sig_monitor
     logic [ADDR_W-1:0]     fetch_fold;
     int unsigned           data_requests;
     bya_sig_word_t         word_q;
-    bya_sig_t          crc;
-    int unsigned       count;
+    bya_sig_t              crc;
+    int unsigned           count;
   } core_t;
 
   int unsigned error_count;
@@ -102,9 +102,9 @@ module bya_sig_monitor
   // ==========================================================================
   function automatic void core_reset(ref core_t core);
     core_span_restart(core);
-    core.word_q    = '0;
-    core.crc       = '1;
-    core.count     = 0;
+    core.word_q = '0;
+    core.crc    = '1;
+    core.count  = 0;
   endfunction
 
   function automatic void core_span_restart(ref core_t core);
@@ -127,10 +127,9 @@ module bya_sig_monitor
   // A beat closes its span, so a request accepted in the beat's own cycle
   // goes into the next word. Up to the last cycle of a restore nothing is
   // folded.
-  function automatic void core_sample(ref core_t core, input string name,
-                                      input bya_commit_beat_t beat, input bya_fetch_req_t fetch,
-                                      input bya_data_req_t data, input bya_core_in_t core_in,
-                                      input bya_restore_t restore);
+  function automatic void core_sample(
+      ref core_t core, input string name, input bya_commit_beat_t beat, input bya_fetch_req_t fetch,
+      input bya_data_req_t data, input bya_core_in_t core_in, input bya_restore_t restore);
     if (beat.valid) begin
       core.word_q.beat       = beat;
       core.word_q.data_fold  = core.data_fold;
@@ -168,11 +167,11 @@ module bya_sig_monitor
   // ==========================================================================
   // Words are folded one cycle after the port, where the design folds them,
   // so a close applies to the beat of its own cycle.
-  core_t       primary_core;
-  core_t       checker_core;
-  logic        flush_q;
-  epoch_t      closed   [$];
-  pair_t       expected [$];
+  core_t  primary_core;
+  core_t  checker_core;
+  logic   flush_q;
+  epoch_t closed       [$];
+  pair_t  expected     [$];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

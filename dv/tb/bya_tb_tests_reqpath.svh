@@ -8,7 +8,10 @@
   // A fault-free checker presents the primary's requests in the same order,
   // so the first request that differs marks a request-path upset. Its
   // diverging commit is the primary's commit of that instruction, or, when the
-  // fault event comes first (a checked read), the primary's request.
+  // fault event comes first (a checked read), the primary's request. As after
+  // a commit divergence, the reference model then stops asking the
+  // re-execution to repeat the faulty run's PCs, because a live interrupt
+  // raised in between can be taken at another instruction.
   typedef struct {
     bit          valid;
     int unsigned run;
@@ -74,6 +77,7 @@
           at = primary_commit.exists(idx) ? primary_commit[idx] :
               primary_data.exists(idx) ? primary_data[idx].cycle : longint'(cycle);
           reqpath_divergences.push_back('{1'b1, run, idx, at, "data request"});
+          u_ref.strict_replay = 1'b0;
           $display("tb: request divergence in run %0d: data request of instruction %0d (primary 0x%08x size %0d, checker 0x%08x size %0d)",
                    run, idx, primary_data.exists(idx) ? primary_data[idx].request.addr : '0,
                    primary_data.exists(idx) ? primary_data[idx].request.size : '0,
@@ -92,6 +96,7 @@
               (checker_fetches < primary_fetch.size()) ? primary_fetch[checker_fetches].cycle :
               longint'(cycle);
           reqpath_divergences.push_back('{1'b1, run, idx, at, "fetch"});
+          u_ref.strict_replay = 1'b0;
           $display("tb: request divergence in run %0d: fetch for instruction %0d (checker 0x%08x)",
                    run, idx, chk_fetch_req.addr);
           seen = 1'b1;

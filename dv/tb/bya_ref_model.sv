@@ -42,6 +42,7 @@ module bya_ref_model
   int unsigned interval     = INTERVAL_RESET;
   bit          verbose;
   localparam int unsigned NO_INSTR = 32'hFFFF_FFFF;
+  localparam int unsigned HALT_SPANS_KEPT = 16;
   bit          strict_replay = 1'b1;
   bit          checker_may_lead;
 
@@ -94,12 +95,28 @@ module bya_ref_model
     logic [31:0] addr;
     bit          valid;
     bit          issued;
+    bit          device;
   } load_request_t;
 
   typedef struct {
     int unsigned idx;
     string       text;
   } suspect_t;
+
+  // Close triggers of one instruction of the confirmed run
+  typedef struct {
+    bit          store;
+    bit          actuator;
+    bit          interrupt;
+    int unsigned interval;
+  } run_instr_t;
+
+  typedef struct {
+    logic [63:0] start;
+    logic [63:0] stop;
+    bit          open;
+    int unsigned idx;
+  } halt_span_t;
 
   logic [31:0] memory        [logic [29:0]];
   undo_t       undo_log      [$];
@@ -137,6 +154,12 @@ module bya_ref_model
   int unsigned rollbacks;
   int unsigned interrupts;
   int unsigned actuator_stores;
+
+  // Confirmed run, by instruction index, and the indices where the block
+  // must have ended an epoch (restore points and parameter loads)
+  run_instr_t  run_instrs    [$];
+  int unsigned run_boundaries[$];
+  halt_span_t  halt_spans    [$];
 
   // Epoch prediction from the triggers that the port shows
   int unsigned epoch_count;
@@ -222,12 +245,19 @@ module bya_ref_model
 
   // A device load takes the newest read made for its instruction at its
   // address: a fresh read, or the logged one that replay answers with.
+  // A load is classed by the regions in force when its read was issued,
+  // because a parameter load can move its address between issue and commit.
   function automatic void primary_load(bya_commit_beat_t beat);
     logic [31:0] word;
     devread_t    read;
     int          position;
+    bit          device;
     committed_loads++;
-    if (device_class(beat.mem_addr)) begin
+    device = device_class(beat.mem_addr);
+    if (load_request.valid && load_request.issued && load_request.idx == pri_idx) begin
+      device = load_request.device;
+    end
+    if (device) begin
       device_loads++;
       position = find_device_read(pri_idx, beat.mem_addr);
       if (position < 0) begin
@@ -288,6 +318,46 @@ module bya_ref_model
     end
   endfunction
 
+  // The last execution of each instruction index is the confirmed one
+  function automatic void record_run(bya_commit_beat_t beat);
+    run_instr_t instr;
+    instr.store     = beat.mem_valid && beat.mem_write && !beat.trap;
+    instr.actuator  = instr.store && in_region(beat.mem_addr, act_base, act_mask);
+    instr.interrupt = beat.trap && beat.interrupt;
+    instr.interval  = (interval == 0) ? INTERVAL_MAX : interval;
+    while (run_instrs.size() > pri_idx) void'(run_instrs.pop_back());
+    while (run_instrs.size() < pri_idx) run_instrs.push_back('{1'b0, 1'b0, 1'b0, INTERVAL_MAX});
+    run_instrs.push_back(instr);
+  endfunction
+
+  // A parameter load happens with the primary halted and its open epoch
+  // empty, somewhere after the last poll that saw the apply pending and no
+  // later than the first that saw it done. The longest halt that overlaps
+  // those polls holds it, and instructions from that halt on ran under the
+  // new interval.
+  function automatic void apply_loaded(logic [63:0] pending_seen, logic [63:0] done_seen,
+                                       int unsigned new_interval);
+    int          best;
+    int unsigned boundary;
+    best = -1;
+    foreach (halt_spans[i]) begin
+      if (halt_spans[i].start <= done_seen && (halt_spans[i].open || halt_spans[i].stop > pending_seen)) begin
+        if (best < 0 || halt_spans[i].stop - halt_spans[i].start >
+                        halt_spans[best].stop - halt_spans[best].start) best = i;
+      end
+    end
+    interval = new_interval;
+    if (best < 0) begin
+      fail("parameter load with no halt of the primary around it");
+      return;
+    end
+    boundary = halt_spans[best].idx;
+    for (int i = int'(boundary); i < int'(run_instrs.size()); i++) begin
+      run_instrs[i].interval = (new_interval == 0) ? INTERVAL_MAX : new_interval;
+    end
+    run_boundaries.push_back(boundary);
+  endfunction
+
   // Re-executed instructions repeat the first run's PCs and interrupt entries
   function automatic void check_replay(bya_commit_beat_t beat);
     bit is_irq;
@@ -335,6 +405,9 @@ module bya_ref_model
       void'(undo_log.pop_back());
     end
     suspects = suspects.find(item) with (item.idx < restart_idx);
+    while (run_instrs.size() > restart_idx) void'(run_instrs.pop_back());
+    run_boundaries = run_boundaries.find(item) with (item < restart_idx);
+    run_boundaries.push_back(restart_idx);
     foreach (final_read[idx]) if (idx >= restart_idx) final_read.delete(idx);
     restart_check_idx     = restart_idx;
     restart_check_pending = 1'b1;
@@ -356,12 +429,22 @@ module bya_ref_model
       aw_pending_at.delete();
       w_pending.delete();
       ar_pending.delete();
-      load_request = '{0, '0, 1'b0, 1'b0};
+      load_request = '{0, '0, 1'b0, 1'b0, 1'b0};
     end else begin
       // Load request of the primary, for the instruction that commits next
       if (pri_data_req_i.valid && pri_core_in_i.data_ready && !pri_core_in_i.halt &&
           !pri_data_req_i.write) begin
-        load_request = '{pri_idx, pri_data_req_i.addr, 1'b1, 1'b0};
+        load_request = '{pri_idx, pri_data_req_i.addr, 1'b1, 1'b0, 1'b0};
+      end
+
+      // Stretches of the primary's halt, for the cycle of a parameter load
+      if (pri_core_in_i.halt && (halt_spans.size() == 0 || !halt_spans[$].open)) begin
+        halt_spans.push_back('{cycle_i, cycle_i, 1'b1, pri_idx});
+        if (halt_spans.size() > HALT_SPANS_KEPT) void'(halt_spans.pop_front());
+      end
+      if (halt_spans.size() != 0 && halt_spans[$].open) begin
+        halt_spans[$].stop = cycle_i;
+        if (!pri_core_in_i.halt) halt_spans[$].open = 1'b0;
       end
 
       // The checker repeats every primary beat exactly D cycles later
@@ -395,6 +478,7 @@ module bya_ref_model
         predict_close(pri_commit_i, pri_commit_i.mem_valid && pri_commit_i.mem_write,
                       pri_commit_i.mem_valid && pri_commit_i.mem_write &&
                       in_region(pri_commit_i.mem_addr, act_base, act_mask));
+        record_run(pri_commit_i);
         pri_idx++;
         if (pri_idx > pri_max_idx) pri_max_idx = pri_idx;
       end else begin
@@ -427,6 +511,7 @@ module bya_ref_model
         if (!arprot_i[2] && load_request.valid && !load_request.issued) begin
           ar.idx = load_request.idx;
           load_request.issued = 1'b1;
+          load_request.device = ar.device;
         end
         if (ar.device) begin
           ar.side_effect = side_effecting(araddr_i);
@@ -539,6 +624,9 @@ module bya_ref_model
     first_pc.delete();
     first_irq.delete();
     pri_beat_cycles.delete();
+    run_instrs.delete();
+    run_boundaries.delete();
+    halt_spans.delete();
     device_loads     = 0;
     pri_idx          = 0;
     chk_idx          = 0;
@@ -579,10 +667,40 @@ module bya_ref_model
     end
     foreach (suspects[i]) fail(suspects[i].text);
     check_side_effects();
-    lower_bound_closes = (pri_idx + interval - 1) / interval;
-    if (actuator_stores + interrupts > lower_bound_closes) begin
-      lower_bound_closes = actuator_stores + interrupts;
+    lower_bound_closes = minimum_epochs();
+  endfunction
+
+  // Fewest epochs that can hold the confirmed run. Each instruction counts
+  // once, however often it was executed. An epoch is extended as far as the
+  // count, store count, actuator and interrupt triggers allow, and ends at
+  // every restore point and parameter load. The other triggers only close
+  // epochs earlier, so no legal run confirms fewer.
+  function automatic int unsigned minimum_epochs();
+    int unsigned epochs;
+    int unsigned count;
+    int unsigned stores;
+    bit          boundary[int unsigned];
+    epochs = 0;
+    count  = 0;
+    stores = 0;
+    foreach (run_boundaries[i]) boundary[run_boundaries[i]] = 1'b1;
+    foreach (run_instrs[i]) begin
+      if (boundary.exists(i) && count != 0) begin
+        epochs++;
+        count  = 0;
+        stores = 0;
+      end
+      count++;
+      if (run_instrs[i].store) stores++;
+      if (count >= run_instrs[i].interval || stores >= EPOCH_STORE_LIMIT || run_instrs[i].actuator ||
+          run_instrs[i].interrupt) begin
+        epochs++;
+        count  = 0;
+        stores = 0;
+      end
     end
+    if (count != 0) epochs++;
+    return epochs;
   endfunction
 
   // Every read of a side-effecting register feeds the committed instruction

@@ -889,6 +889,7 @@
           polls++;
         end while (status[STATUS_APPLY_PENDING] && polls < 4000);
         if (status[STATUS_APPLY_PENDING]) tb_error("parameter apply never completed");
+        u_ref.apply_loaded(64'(pending_seen), apb_last_cycle, cfg.interval);
         models_take(cfg);
         apply_written.push_back(written);
         apply_pending_seen.push_back(pending_seen);
@@ -916,17 +917,40 @@
     longint      issue;
   } devload_t;
 
-  devload_t    devloads[$];
-  int unsigned address_uses[logic [31:0]];
-  longint      address_last_use[logic [31:0]];
-  bit          watch_stop;
+  typedef struct {
+    logic [31:0] addr;
+    longint      cycle;
+  } checker_load_t;
+
+  devload_t      devloads[$];
+  checker_load_t checker_loads[$];
+  int unsigned   address_uses[logic [31:0]];
+  longint        address_last_use[logic [31:0]];
+  longint        halt_start[$];
+  longint        halt_stop[$];
+  int unsigned   held_judged[3];
+  bit            watch_stop;
 
   task watch_device_loads();
     devload_t open;
     bit is_open;
-    is_open = 1'b0;
+    bit halt_open;
+    is_open   = 1'b0;
+    halt_open = 1'b0;
     while (!watch_stop) begin
       @(negedge clk);
+      if (pri_core_in.halt && !halt_open) begin
+        halt_start.push_back(longint'(cycle));
+        halt_stop.push_back(-1);
+        halt_open = 1'b1;
+      end
+      if (!pri_core_in.halt && halt_open) begin
+        halt_stop[$] = longint'(cycle);
+        halt_open    = 1'b0;
+      end
+      if (chk_data_req.valid && chk_core_in.data_ready && !chk_core_in.halt && !chk_data_req.write) begin
+        checker_loads.push_back('{chk_data_req.addr, longint'(cycle)});
+      end
       if (is_open && axi_arvalid && axi_arready && !axi_arprot[2]) begin
         open.issue = longint'(cycle);
         devloads.push_back(open);
@@ -946,56 +970,140 @@
     end
   endtask
 
-  // A request still waiting when an apply is written is held until the load
-  // and classified again there, so neither configuration judges its wait
-  function automatic bit apply_inside(longint request, longint issue);
+  // First apply that a load's request and issue span: requested before the
+  // load of the apply and issued after its CTRL write
+  function automatic int apply_around(longint request, longint issue);
     foreach (apply_written[i]) begin
-      if (apply_written[i] >= request && apply_written[i] < issue) return 1'b1;
+      if (request <= apply_done_seen[i] && issue > apply_written[i]) return i;
     end
-    return 1'b0;
+    return -1;
   endfunction
 
-  // A speculative read leaves at once, a checked read waits at least D for
-  // the checker's request. Loads around an apply are not judged.
-  function void check_load_classes(int unsigned min_judged);
-    apply_cfg_t cfg;
-    int unsigned spec_count;
-    int unsigned checked_count;
-    int unsigned normal_count;
-    int unsigned skipped;
-    longint waited;
-    spec_count    = 0;
-    checked_count = 0;
-    normal_count  = 0;
-    skipped       = 0;
-    foreach (devloads[i]) begin
-      if (!cfg_at(devloads[i].request, cfg) || !cfg_at(devloads[i].issue, cfg) ||
-          apply_inside(devloads[i].request, devloads[i].issue)) begin
-        skipped++;
-        continue;
-      end
-      waited = devloads[i].issue - devloads[i].request;
-      if (!cfg_device(cfg, devloads[i].addr)) begin
-        normal_count++;
-        if (waited > 2) tb_error($sformatf("normal load of 0x%08x issued %0d cycles after its request",
-                                           devloads[i].addr, waited));
-      end else if (spec_read(cfg, devloads[i].addr)) begin
-        spec_count++;
-        if (waited > 2) begin
-          tb_error($sformatf("speculative read of 0x%08x issued %0d cycles after its request (cycle %0d)",
-                             devloads[i].addr, waited, devloads[i].issue));
-        end
-      end else begin
-        checked_count++;
-        if (waited < cfg.delay) begin
-          tb_error($sformatf("checked read of 0x%08x issued %0d cycles after its request, D is %0d (cycle %0d)",
-                             devloads[i].addr, waited, cfg.delay, devloads[i].issue));
+  // The primary's halt that holds an apply's load: the longest that overlaps
+  // the last poll that saw the apply pending and the first that saw it done.
+  // Its end is the primary's release.
+  function automatic bit apply_halt(int k, output longint start, output longint released_at);
+    int best;
+    best = -1;
+    foreach (halt_start[i]) begin
+      if (halt_start[i] <= apply_done_seen[k] && (halt_stop[i] < 0 || halt_stop[i] > apply_pending_seen[k])) begin
+        if (best < 0 || (halt_stop[i] < 0) ||
+            (halt_stop[best] >= 0 && halt_stop[i] - halt_start[i] > halt_stop[best] - halt_start[best])) begin
+          best = i;
         end
       end
     end
-    $display("tb: loads judged: %0d normal, %0d speculative, %0d checked; %0d around an apply", normal_count,
-             spec_count, checked_count, skipped);
-    if (spec_count + checked_count < min_judged) tb_error("too few device-class loads judged");
+    if (best < 0 || halt_stop[best] < 0) return 1'b0;
+    start   = halt_start[best];
+    released_at = halt_stop[best];
+    return 1'b1;
+  endfunction
+
+  // Wait of a load issued under one configuration: a normal load and a
+  // speculative read leave at once, a checked read waits at least D
+  function automatic void judge_wait(apply_cfg_t cfg, devload_t load, longint from, string what,
+                                     ref int unsigned counts[3]);
+    longint waited;
+    waited = load.issue - from;
+    if (!cfg_device(cfg, load.addr)) begin
+      counts[0]++;
+      if (waited > 2) tb_error($sformatf("normal load of 0x%08x%s issued %0d cycles late (cycle %0d)", load.addr,
+                                         what, waited, load.issue));
+    end else if (spec_read(cfg, load.addr)) begin
+      counts[1]++;
+      if (waited > 2) tb_error($sformatf("speculative read of 0x%08x%s issued %0d cycles late (cycle %0d)",
+                                         load.addr, what, waited, load.issue));
+    end else begin
+      counts[2]++;
+      if (waited < cfg.delay) begin
+        tb_error($sformatf("checked read of 0x%08x%s issued %0d cycles after its request, D is %0d (cycle %0d)",
+                           load.addr, what, waited, cfg.delay, load.issue));
+      end
+    end
+  endfunction
+
+  // A device-class request not on AR when an apply is accepted is held until
+  // the load, then classed under the new regions and window and goes on as a
+  // new request of the released primary. The apply is accepted two cycles
+  // after its write at the earliest and before the primary is halted for it,
+  // and the load lies between the polls that saw it pending and done.
+  function void check_load_classes(int unsigned min_judged);
+    apply_cfg_t cfg;
+    apply_cfg_t old_cfg;
+    int unsigned counts[3];
+    int unsigned early;
+    int          k;
+    longint      halted;
+    longint      released_at;
+    bit          seen;
+    counts      = '{0, 0, 0};
+    held_judged = '{0, 0, 0};
+    early       = 0;
+    foreach (devloads[i]) begin
+      k = apply_around(devloads[i].request, devloads[i].issue);
+      if (k < 0) begin
+        if (!cfg_at(devloads[i].request, cfg)) begin
+          tb_error($sformatf("no configuration for the load of 0x%08x requested at %0d", devloads[i].addr,
+                             devloads[i].request));
+          continue;
+        end
+        judge_wait(cfg, devloads[i], devloads[i].request, "", counts);
+        continue;
+      end
+      old_cfg = apply_base_cfg;
+      if (k != 0) old_cfg = apply_config[k - 1];
+
+      // Not device-class before the load, or issued before the acceptance
+      if (!cfg_device(old_cfg, devloads[i].addr) || devloads[i].issue <= apply_written[k] + 1) begin
+        judge_wait(old_cfg, devloads[i], devloads[i].request, " before an apply", counts);
+        continue;
+      end
+      if (!apply_halt(k, halted, released_at)) begin
+        tb_error($sformatf("no halt of the primary around the load of apply %0d", k));
+        continue;
+      end
+
+      // Issued before the load: legal only before the acceptance
+      if (devloads[i].issue <= apply_pending_seen[k]) begin
+        if (halted >= apply_written[k] + 2 && devloads[i].issue >= halted) begin
+          tb_error($sformatf("device read of 0x%08x issued at %0d while held for apply %0d (halt from %0d, still pending at %0d)",
+                             devloads[i].addr, devloads[i].issue, k, halted, apply_pending_seen[k]));
+        end else begin
+          early++;
+          judge_wait(old_cfg, devloads[i], devloads[i].request, " before an apply's acceptance", counts);
+        end
+        continue;
+      end
+
+      // Held, then a new request under the new configuration
+      cfg = apply_config[k];
+      if (!cfg_device(cfg, devloads[i].addr)) held_judged[0]++;
+      else if (spec_read(cfg, devloads[i].addr)) held_judged[1]++;
+      else held_judged[2]++;
+      $display("tb: read of 0x%08x requested %0d, held for apply %0d (halt %0d to %0d, load after %0d), issued %0d",
+               devloads[i].addr, devloads[i].request, k, halted, released_at, apply_pending_seen[k],
+               devloads[i].issue);
+      if (devloads[i].issue > released_at + 2) begin
+        tb_error($sformatf("held read of 0x%08x issued at %0d, the primary was released at %0d after apply %0d",
+                           devloads[i].addr, devloads[i].issue, released_at, k));
+      end
+      if (cfg_device(cfg, devloads[i].addr) && !spec_read(cfg, devloads[i].addr)) begin
+        seen = 1'b0;
+        foreach (checker_loads[j]) begin
+          if (checker_loads[j].addr == devloads[i].addr && checker_loads[j].cycle >= devloads[i].request &&
+              checker_loads[j].cycle < devloads[i].issue) seen = 1'b1;
+        end
+        if (!seen) begin
+          tb_error($sformatf("held read of 0x%08x became checked and was issued at %0d before the checker's request",
+                             devloads[i].addr, devloads[i].issue));
+        end
+      end
+    end
+    $display("tb: loads judged: %0d normal, %0d speculative, %0d checked, %0d of them issued before an apply was accepted",
+             counts[0], counts[1], counts[2], early);
+    $display("tb: held across an apply and judged under the new configuration: %0d normal, %0d speculative, %0d checked",
+             held_judged[0], held_judged[1], held_judged[2]);
+    if (counts[1] + counts[2] < min_judged) tb_error("too few device-class loads judged");
   endfunction
 
   // Traffic that touches only addresses whose class never changes
@@ -1196,8 +1304,11 @@
     end
   endtask
 
-  // Apply written in every cycle of a checked device read's life, each
-  // changing the window so that a held read is classified again
+  // Apply written in every cycle of a device read's life, each changing the
+  // window so that a held read is classified again. The last applies land
+  // just before a request and cycle through the classes: a speculative read
+  // becomes checked, a checked read speculative, and a speculative read
+  // leaves the device region.
   task test_apply_device_read_life();
     seq_op_t ops[$];
     apply_cfg_t cfg;
@@ -1212,10 +1323,14 @@
     int unsigned phases[5];
     string phase_names[5];
     int unsigned count;
+    int unsigned offset[$];
+    int unsigned kind[$];
     apply_start(8, 64);
     u_mem.device_latency = 12;
-    count = 40;
+    count = 52;
     for (int i = 0; i < count; i++) begin
+      offset.push_back((i < 40) ? i : (i - 40) / 4);
+      kind.push_back((i < 40) ? i % 2 : ((i % 4 == 3) ? 2 : i % 2));
       alu_program(ops, 60);
       ops.push_back(op_store(DATA_BASE + 32'(4 * (i % 16)), 32'(i), 4'hF));
       sensor.push_back(SENSOR_BASE + 32'h1000 + 32'(16 * i));
@@ -1223,6 +1338,7 @@
       ops.push_back(op_load(31, sensor[i]));
       ops.push_back(op_alu(10, 32'h1, 31));
       u_mem.preload_sensor(sensor[i], 32'h5E00_0000 + i);
+      init_memory(sensor[i], 32'h5E00_0000 + i);
     end
     alu_program(ops, 40);
     start_program(ops, 1'b0);
@@ -1253,13 +1369,14 @@
       begin
         cfg = model_cfg;
         for (int i = 0; i < count; i++) begin
-          // Land the write i cycles after the commit four instructions ahead of the load
-          cfg.spec_mask = 32'hFFFF_FF00;
-          cfg.spec_base = (i % 2 == 0) ? (SENSOR_BASE + 32'h1000 + 32'h1) : 32'h0;
-          write_spec_shadows(cfg);
+          // Land the write some cycles after the commit four instructions ahead of the load
+          cfg.spec_mask = 32'hFFFF_F000;
+          cfg.spec_base = (kind[i] == 0) ? (SENSOR_BASE + 32'h1000 + 32'h1) : 32'h0;
+          cfg.dev_base  = (kind[i] == 2) ? 32'h6000_0000 : DEV_BASE_RESET;
+          write_shadows(cfg);
           if (pri_retired() >= load_at[i] - 4) tb_error($sformatf("shadows of apply %0d written too late", i));
           while (pri_retired() < load_at[i] - 4) @(posedge clk);
-          wait_cycles(i);
+          wait_cycles(offset[i]);
           apply_ctrl(cfg, 1'b0);
         end
         wait_quiet(100_000);
@@ -1302,6 +1419,9 @@
       if (phases[i] == 0) tb_error($sformatf("no apply written %s", phase_names[i]));
     end
     check_load_classes(10);
+    if (held_judged[0] == 0) tb_error("no held read left the device region");
+    if (held_judged[1] == 0) tb_error("no held read became speculative");
+    if (held_judged[2] == 0) tb_error("no held read became checked");
   endtask
 
   // ==========================================================================
@@ -1600,6 +1720,36 @@
   endtask
 
   // ==========================================================================
+  // Rollback over actuator writes at a long interval
+  // ==========================================================================
+  // Each actuator write closes its epoch, and the mismatch in the second
+  // one rolls back over the writes behind it. The re-executed writes close
+  // their epochs again, but each instruction of the confirmed run counts once
+  // toward the epochs CONFIRMED_EPOCHS must reach.
+  task test_rb_actuator_long(int unsigned interval);
+    seq_op_t ops[$];
+    longint fault_cycle;
+    configure(8, interval);
+    alu_program(ops, 40);
+    for (int i = 0; i < 6; i++) begin
+      ops.push_back(op_store(ACTUATOR_BASE + 32'(4 * i), 32'h5A00_0000 + 32'(i), 4'hF, 1 + i));
+    end
+    alu_program(ops, 60);
+    u_seq_chk.corrupt_commit(41, 32'h0000_0100);
+    u_seq_chk.corrupt_commit(42, 32'h0000_0100);
+    start_program(ops, 1'b0);
+    wait_quiet(40_000 + 4 * longint'(interval));
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_MISMATCH, fault_cycle);
+    if (u_ref.actuator_stores <= 6) begin
+      tb_error($sformatf("%0d actuator stores committed, so none was re-executed", u_ref.actuator_stores));
+    end
+    if (u_mem.device_writes.size() != 6) begin
+      tb_error($sformatf("%0d actuator writes on AXI, expected 6", u_mem.device_writes.size()));
+    end
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run_test_regs(string name, output bit found);
@@ -1635,6 +1785,8 @@
       "stall_own_main_d32_i16":   test_stall_own("pitch_main", 32, 16);
       "stall_own_spec_window":    test_stall_own("spec_window", 8, 64);
       "stall_own_apply_hold":     test_stall_own("apply_hold", 8, 64);
+      "rb_actuator_long_i256":    test_rb_actuator_long(256);
+      "rb_actuator_long_i4096":   test_rb_actuator_long(4096);
       default: found = 1'b0;
     endcase
   endtask

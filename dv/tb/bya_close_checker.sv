@@ -39,7 +39,6 @@ module bya_close_checker
 
     // Seen inside the block: the close event and the parameters in force
     input bya_close_t            close_i,
-    input logic                  log_high_water_i,
     input bya_cfg_t              cfg_i
 );
 
@@ -64,7 +63,6 @@ module bya_close_checker
   bit          enable = 1'b1;
   bit          verbose;
   int          error_count;
-  int unsigned undecided_count;
 
   // ==========================================================================
   // Records
@@ -101,6 +99,19 @@ module bya_close_checker
     bit              committed;
   } slot_t;
 
+  typedef enum int unsigned {
+    ENTRY_DEVICE,
+    ENTRY_INTERRUPT,
+    ENTRY_WFI
+  } entry_kind_e;
+
+  // A WFI entry is sure once the core's next commit is not a trap entry
+  typedef struct {
+    longint unsigned idx;
+    entry_kind_e     kind;
+    bit              sure;
+  } log_entry_t;
+
   // Parameters: shadows from APB writes, in force from the block
   bya_cfg_t        shadow;
   bya_cfg_t        active_q;
@@ -128,9 +139,21 @@ module bya_close_checker
   longint unsigned log_level_cycle;
   longint unsigned store_full_cycle;
 
-  // Replay log entries by instruction index. This is an upper bound, so it
-  // only rules the log's high water and full triggers out.
-  longint unsigned log_entries[$];
+  // Replay log entries, oldest first. An epoch's entries are freed at its
+  // confirm, which the ports do not show. It lies between the checker's
+  // close and the confirm slack, so the occupancy is known as a range: the
+  // most with every free as late as possible, the fewest with every free as
+  // early as possible and only sure entries.
+  log_entry_t      log_entries[$];
+  longint unsigned early_end;
+  int unsigned     log_most;
+  int unsigned     log_fewest;
+  longint unsigned log_due_cycle;
+  bit              log_due;
+  bit              log_overrun_reported;
+  bit              after_wfi;
+  longint unsigned log_window_closes;
+  longint unsigned log_overruns;
 
   // Data request of the primary
   bit              request_open;
@@ -207,7 +230,34 @@ module bya_close_checker
     while (device_store_idx.size() != 0 && device_store_idx[0] < confirmed_end) begin
       void'(device_store_idx.pop_front());
     end
-    while (log_entries.size() != 0 && log_entries[0] < confirmed_end) void'(log_entries.pop_front());
+    log_entries = log_entries.find(item) with (item.idx >= confirmed_end);
+    early_end = confirmed_end;
+    foreach (epochs[i]) begin
+      if (epochs[i].checker_cycle < 0) break;
+      early_end = epochs[i].end_idx;
+    end
+  endfunction
+
+  function automatic void count_log();
+    log_most   = 0;
+    log_fewest = 0;
+    foreach (log_entries[i]) begin
+      log_most++;
+      if (log_entries[i].idx >= early_end && log_entries[i].sure) log_fewest++;
+    end
+  endfunction
+
+  function automatic bit entry_at(longint unsigned idx, entry_kind_e kind);
+    foreach (log_entries[i]) if (log_entries[i].idx == idx && log_entries[i].kind == kind) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A replayed instruction consumes its entry, and a device read issued
+  // where the log still holds one is a replay difference, which discards
+  // that entry and every younger one
+  function automatic void log_device_read(longint unsigned idx);
+    if (entry_at(idx, ENTRY_DEVICE)) log_entries = log_entries.find(item) with (item.idx < idx);
+    log_entries.push_back('{idx, ENTRY_DEVICE, 1'b1});
   endfunction
 
   function automatic bit unconfirmed_device_store();
@@ -227,7 +277,8 @@ module bya_close_checker
     // A mismatching epoch that the checker passed is not confirmed, so the
     // confirmed end may step back here
     confirmed_end = restart_idx;
-    log_entries   = log_entries.find(item) with (item >= restart_idx);
+    log_entries   = log_entries.find(item) with (item.idx >= restart_idx);
+    early_end     = restart_idx;
     pri_idx       = restart_idx;
     chk_idx       = checker_idx;
     rollback_seen = 1'b1;
@@ -336,6 +387,8 @@ module bya_close_checker
     end
 
     triggers_due(due, with_beat, beat);
+    if (due[TRIG_HIGH_WATER] && cycle_i > store_level_cycle + LEVEL_SLACK &&
+        log_fewest < REPLAY_HIGH_WATER) log_window_closes++;
     any   = 1'b0;
     names = "";
     for (int i = 0; i < int'(TRIG_KINDS); i++) begin
@@ -346,21 +399,18 @@ module bya_close_checker
       end
     end
     if (verbose) begin
-      $display("close: cycle %0d, %0d instructions ending at %0d %s, FIFO %0d,%s", cycle_i,
-               epoch_count, pri_idx, with_beat ? "after a beat" : "without a beat", slots.size(),
-               any ? names : " nothing due yet");
+      $display("close: cycle %0d, %0d instructions ending at %0d %s, FIFO %0d, log %0d to %0d,%s", cycle_i,
+               epoch_count, pri_idx, with_beat ? "after a beat" : "without a beat", slots.size(), log_fewest,
+               log_most, any ? names : " nothing due yet");
+      if (log_due) $display("close: log high water owed since cycle %0d", log_due_cycle);
     end
     if (!any) begin
       where = with_beat ? "after a beat" : "in a cycle without a beat";
-      if (log_entries.size() >= REPLAY_HIGH_WATER) begin
-        where = {where, ", undecided because the replay log may be at its high water"};
-        undecided_count++;
-      end
       waiting.push_back('{cycle_i, cycle_i + FAULT_LOOKAHEAD, epoch_count, $sformatf(
-                         "epoch of %0d instructions ending at instruction %0d closed at cycle %0d %s with no trigger due (%0d stores, age %0d of %0d, FIFO %0d slots, log at most %0d)",
+                         "epoch of %0d instructions ending at instruction %0d closed at cycle %0d %s with no trigger due (%0d stores, age %0d of %0d, FIFO %0d slots, log %0d to %0d entries)",
                          epoch_count, pri_idx, cycle_i, where, epoch_stores,
                          cycle_i - epoch_first_cycle, interval_cycles(), slots.size(),
-                         log_entries.size())});
+                         log_fewest, log_most)});
     end
 
     if (rollback_seen) first_end_after_rollback.push_back(pri_idx);
@@ -370,6 +420,7 @@ module bya_close_checker
     epoch_count  = 0;
     epoch_stores = 0;
     age_reported = 1'b0;
+    log_overrun_reported = 1'b0;
   endfunction
 
   initial verbose = $test$plusargs("CLOSE_VERBOSE");
@@ -399,6 +450,13 @@ module bya_close_checker
       slots.delete();
       device_store_idx.delete();
       log_entries.delete();
+      early_end         = 0;
+      log_most          = 0;
+      log_fewest        = 0;
+      log_due           = 1'b0;
+      log_due_cycle     = 0;
+      log_overrun_reported = 1'b0;
+      after_wfi         = 1'b0;
       store_level_cycle = 0;
       log_level_cycle   = 0;
       store_full_cycle  = 0;
@@ -471,7 +529,7 @@ module bya_close_checker
       if (request_open && !request_write && arvalid_i && arready_i && !arprot_i[2] &&
           device_class(araddr_i)) begin
         request_issued = 1'b1;
-        log_entries.push_back(request_idx);
+        log_device_read(request_idx);
       end
 
       // Checker progress
@@ -498,16 +556,41 @@ module bya_close_checker
             end
             if (device_class(pri_commit_i.mem_addr)) device_store_idx.push_back(pri_idx);
           end
-          if (pri_commit_i.trap && pri_commit_i.interrupt) log_entries.push_back(pri_idx);
-          if (pri_commit_i.wfi) log_entries.push_back(pri_idx);
+          // A WFI woken by a trap leaves only the trap's entry
+          if (after_wfi && log_entries.size() != 0 && log_entries[$].kind == ENTRY_WFI &&
+              !log_entries[$].sure) begin
+            if (pri_commit_i.trap && pri_commit_i.interrupt) void'(log_entries.pop_back());
+            else log_entries[$].sure = 1'b1;
+          end
+          after_wfi = pri_commit_i.wfi;
+          if (pri_commit_i.trap && pri_commit_i.interrupt && !entry_at(pri_idx, ENTRY_INTERRUPT)) begin
+            log_entries.push_back('{pri_idx, ENTRY_INTERRUPT, 1'b1});
+          end
+          if (pri_commit_i.wfi && !entry_at(pri_idx, ENTRY_WFI)) begin
+            log_entries.push_back('{pri_idx, ENTRY_WFI, 1'b0});
+          end else if (pri_commit_i.wfi) begin
+            after_wfi = 1'b0;
+          end
           pri_idx++;
         end
       end
 
-      // The model bounds the log's occupancy only from above, because frees
-      // follow confirmations it does not see. A high-water flag of the log is
-      // accepted only where that bound, with this cycle's entries, allows it.
-      if (log_high_water_i && log_entries.size() >= REPLAY_HIGH_WATER) log_level_cycle = cycle_i;
+      // Log high water: a close is allowed while the most entries the log
+      // can hold reach the mark, and owed once the fewest do
+      count_log();
+      if (log_most >= REPLAY_HIGH_WATER) log_level_cycle = cycle_i;
+      if (log_fewest >= REPLAY_HIGH_WATER && epoch_count != 0 && !mid_instruction && !pri_restore_i.active) begin
+        if (!log_due) log_due_cycle = cycle_i;
+        log_due = 1'b1;
+      end else begin
+        log_due = 1'b0;
+      end
+      if (log_due && !close_i.valid && cycle_i > log_due_cycle + LEVEL_SLACK && !log_overrun_reported) begin
+        fail($sformatf("epoch of %0d instructions ran past the log's high water (at least %0d entries since cycle %0d)",
+                       epoch_count, log_fewest, log_due_cycle));
+        log_overruns++;
+        log_overrun_reported = 1'b1;
+      end
 
       // Mandatory closes after this beat
       triggers_due(due, with_beat, pri_commit_i);
@@ -570,8 +653,8 @@ module bya_close_checker
       if (closes_by[i] != 0) text = {text, $sformatf(", %s %0d", trigger_name(trigger_e'(i)),
                                                       closes_by[i])};
     end
-    $display("close: %0d closes%s; %0d mandatory closes checked, %0d age overruns, %0d undecided; errors %0d",
-             closes, text, mandatory_checked, age_overrun, undecided_count, error_count);
+    $display("close: %0d closes%s; %0d mandatory closes checked, %0d age overruns, %0d log high-water overruns, %0d closes allowed only by the confirm window of the log; errors %0d",
+             closes, text, mandatory_checked, age_overrun, log_overruns, log_window_closes, error_count);
   endfunction
 
 endmodule

@@ -382,7 +382,6 @@ module bya_tb;
       .pslverr_i     (apb_pslverr),
       .safe_state_i  (safe_state),
       .close_i       (u_dut.sync_sig_close_d),
-      .log_high_water_i(u_dut.log_sync_high_water_q),
       .cfg_i         (u_dut.rcv_all_cfg_q)
   );
 

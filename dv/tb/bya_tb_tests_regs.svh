@@ -1070,6 +1070,8 @@
                              devloads[i].addr, devloads[i].issue, k, halted, apply_pending_seen[k]));
         end else begin
           early++;
+          $display("tb: read of 0x%08x requested %0d, issued %0d before apply %0d was accepted (written %0d, halt from %0d)",
+                   devloads[i].addr, devloads[i].request, devloads[i].issue, k, apply_written[k], halted);
           judge_wait(old_cfg, devloads[i], devloads[i].request, " before an apply's acceptance", counts);
         end
         continue;

@@ -630,6 +630,7 @@ module bya_close_checker
         mid_instruction = 1'b0;
         age_reported    = 1'b0;
         request_open    = 1'b0;
+        after_wfi       = 1'b0;
       end
 
       restore_q = pri_restore_i.active;

@@ -128,10 +128,6 @@ module bya_dcls
   logic                            ckpt_rcv_ecc_fatal_q;
   logic                            ckpt_rcv_inject_done_q;
 
-  // Only the primary's fetches are served
-  wire unused_chk_fetch;
-  assign unused_chk_fetch = ^chk_fetch_req_i;
-
   // ==========================================================================
   // Primary input bundle, next value
   // ==========================================================================
@@ -163,7 +159,15 @@ module bya_dcls
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .pri_sig_commit_i      (pri_commit_i),
+      .pri_sig_fetch_req_i   (pri_fetch_req_i),
+      .pri_sig_data_req_i    (pri_data_req_i),
+      .pri_sig_core_in_i     (pri_core_in_o),
+      .pri_sig_restore_i     (pri_restore_o),
       .chk_sig_commit_i      (chk_commit_i),
+      .chk_sig_fetch_req_i   (chk_fetch_req_i),
+      .chk_sig_data_req_i    (chk_data_req_i),
+      .chk_sig_core_in_i     (chk_core_in_o),
+      .chk_sig_restore_i     (chk_restore_o),
       .sync_sig_close_d_i    (sync_sig_close_d),
       .rcv_sig_ctl_q_i       (rcv_all_ctl_q),
       .sig_all_pri_commit_q_o(sig_all_pri_commit_q),

@@ -69,7 +69,7 @@ lint-verilator:
 #   unused-package-parameter  the package also carries the image map and widths
 #                             that only the testbench, checkers and header read
 #   unused-but-set-net        nets named unused_* tie off inputs that are
-#                             deliberately ignored, such as the checker's fetches
+#                             deliberately ignored, such as APB's pprot
 SLANG_WAIVE := -Wno-unused-package-parameter -Wno-unused-but-set-net
 
 lint-slang:

@@ -458,19 +458,19 @@
   // ==========================================================================
   // Fault record
   // ==========================================================================
-  bya_commit_beat_t record_pri_beats[$];
+  bya_sig_word_t    record_pri_beats[$];
   int unsigned      record_pri_index[$];
-  bya_commit_beat_t record_chk_beats[$];
+  bya_sig_word_t    record_chk_beats[$];
   int unsigned      record_chk_index[$];
   logic [31:0]      record_restore_pc;
   int               record_restart_idx;
   bit               record_stop;
 
-  function automatic logic [63:0] crc_fold(logic [63:0] crc, bya_commit_beat_t beat);
-    logic [COMMIT_BEAT_W-1:0] bits;
+  function automatic logic [63:0] crc_fold(logic [63:0] crc, bya_sig_word_t word);
+    logic [SIG_WORD_W-1:0] bits;
     logic feedback;
-    bits = beat;
-    for (int i = COMMIT_BEAT_W - 1; i >= 0; i--) begin
+    bits = word;
+    for (int i = SIG_WORD_W - 1; i >= 0; i--) begin
       feedback = crc[63] ^ bits[i];
       crc = {crc[62:0], 1'b0};
       if (feedback) crc ^= 64'h42F0_E1EB_A9EA_3693;
@@ -478,8 +478,21 @@
     return crc;
   endfunction
 
-  // Commit beats of both cores up to the first restore, and the restart point
+  // Request folds of one core's open span
+  function automatic void span_accept(ref bya_sig_word_t span, input bya_fetch_req_t fetch,
+                                      input bya_data_req_t data, input bya_core_in_t core_in);
+    if (data.valid && core_in.data_ready) begin
+      span.data_fold = {span.data_fold[DATA_REQ_W-2:0], span.data_fold[DATA_REQ_W-1]} ^ DATA_REQ_W'(data);
+    end
+    if (fetch.valid && core_in.fetch_ready) begin
+      span.fetch_fold = {span.fetch_fold[ADDR_W-2:0], span.fetch_fold[ADDR_W-1]} ^ fetch.addr;
+    end
+  endfunction
+
+  // Signature words of both cores up to the first restore, and the restart point
   task record_first_run();
+    bya_sig_word_t pri_span;
+    bya_sig_word_t chk_span;
     int unsigned pri_count;
     int unsigned chk_count;
     bit restoring;
@@ -492,6 +505,8 @@
     pri_count = 0;
     chk_count = 0;
     restoring = 1'b0;
+    pri_span  = '0;
+    chk_span  = '0;
     while (!record_stop) begin
       @(negedge clk);
       if (pri_restore.active) begin
@@ -505,20 +520,26 @@
       end
       if (restoring) continue;
       if (pri_commit.valid) begin
-        record_pri_beats.push_back(pri_commit);
+        pri_span.beat = pri_commit;
+        record_pri_beats.push_back(pri_span);
         record_pri_index.push_back(pri_count);
         if (pri_commit.last) pri_count++;
+        pri_span = '0;
       end
       if (chk_commit.valid) begin
-        record_chk_beats.push_back(chk_commit);
+        chk_span.beat = chk_commit;
+        record_chk_beats.push_back(chk_span);
         record_chk_index.push_back(chk_count);
         if (chk_commit.last) chk_count++;
+        chk_span = '0;
       end
+      span_accept(pri_span, pri_fetch_req, pri_data_req, pri_core_in);
+      span_accept(chk_span, chk_fetch_req, chk_data_req, chk_core_in);
     end
   endtask
 
   // Signatures of the first count instructions from start, per core
-  function automatic void prefix_signatures(ref bya_commit_beat_t beats[$], ref int unsigned index[$],
+  function automatic void prefix_signatures(ref bya_sig_word_t beats[$], ref int unsigned index[$],
                                             input int unsigned start, ref logic [63:0] prefix[$]);
     logic [63:0] crc;
     crc = '1;
@@ -526,7 +547,7 @@
     foreach (beats[i]) begin
       if (index[i] < start) continue;
       crc = crc_fold(crc, beats[i]);
-      if (beats[i].last) prefix.push_back(crc);
+      if (beats[i].beat.last) prefix.push_back(crc);
     end
   endfunction
 

@@ -792,6 +792,239 @@
   endtask
 
   // ==========================================================================
+  // Safe state with AXI transfers open
+  // ==========================================================================
+  // RETRY_BUDGET 0, so the first fault escalates. Stores drain against a
+  // slow, stalling bus and a latched read takes 200 cycles, so reads and
+  // writes are open when safe state is raised. Transfers already started
+  // must complete, and no new one may start.
+  task test_probe_safe_state_transfers();
+    seq_op_t ops[$];
+    longint fault_cycle;
+    logic [31:0] sensor;
+    int ar_count;
+    int r_count;
+    int aw_count;
+    int w_count;
+    int b_count;
+    int reads_open;
+    int writes_open;
+    int late_starts;
+    bit ar_busy;
+    bit aw_busy;
+    bit w_busy;
+    bit done;
+    max_cycles = 60_000;
+    sensor = SENSOR_BASE + 32'h2C0;
+    declare_latched(sensor, 32'hFFFF_FFFC);
+    u_mem.preload_latched(sensor, 32'h5E45_02C0);
+    set_spec_window(sensor, 32'hFFFF_FFFC);
+    configure(8, 16, WATCHDOG_RESET, 0, RETRY_WINDOW_RESET);
+    u_mem.device_latency    = 200;
+    u_mem.ready_percent     = 25;
+    u_mem.write_latency_min = 40;
+    u_mem.write_latency_max = 80;
+    for (int i = 0; i < 60; i++) begin
+      ops.push_back(op_store(DATA_BASE + 32'(4 * (i % 32)), 32'h5AFE_0000 + i, 4'hF));
+      if (i == 48) ops.push_back(op_load(31, sensor));
+    end
+    filler(ops, 40);
+    u_seq_chk.corrupt_commit(46, 32'h0000_0010);
+    start_program(ops, 1'b0);
+    ar_count    = 0;
+    r_count     = 0;
+    aw_count    = 0;
+    w_count     = 0;
+    b_count     = 0;
+    late_starts = 0;
+    ar_busy     = 1'b0;
+    aw_busy     = 1'b0;
+    w_busy      = 1'b0;
+    reads_open  = -1;
+    writes_open = -1;
+    done        = 1'b0;
+    fork
+      while (!done) begin
+        @(negedge clk);
+        if (safe_state_cycle >= 0 && longint'(cycle) > safe_state_cycle) begin
+          if ((axi_arvalid && !ar_busy) || (axi_awvalid && !aw_busy)) late_starts++;
+          if (reads_open < 0) begin
+            reads_open  = ar_count - r_count + int'(ar_busy);
+            writes_open = aw_count - b_count + int'(aw_busy);
+          end
+        end
+        if (axi_arvalid && axi_arready) ar_count++;
+        if (axi_rvalid && axi_rready) r_count++;
+        if (axi_awvalid && axi_awready) aw_count++;
+        if (axi_wvalid && axi_wready) w_count++;
+        if (axi_bvalid && axi_bready) b_count++;
+        ar_busy = axi_arvalid && !axi_arready;
+        aw_busy = axi_awvalid && !axi_awready;
+        w_busy  = axi_wvalid && !axi_wready;
+      end
+      begin
+        wait_quiet(20_000, 1'b1);
+        if (safe_state) wait_cycles(1000);
+        done = 1'b1;
+      end
+    join
+    if (!safe_state) begin
+      tb_error("no safe state with a retry budget of 0");
+      return;
+    end
+    expect_fault(CAUSE_BUDGET, fault_cycle);
+    measure("budget_zero_open_transfers_to_safe_state", safe_state_cycle - fault_cycle, SAFE_STATE_BOUND);
+    $display("tb: at safe state %0d reads and %0d writes open; in all AR %0d R %0d AW %0d W %0d B %0d",
+             reads_open, writes_open, ar_count, r_count, aw_count, w_count, b_count);
+    if (reads_open <= 0 && writes_open <= 0) tb_error("no AXI transfer was open at safe state");
+    if (ar_count != r_count) tb_error($sformatf("%0d reads never completed after safe state", ar_count - r_count));
+    if (aw_count != w_count || aw_count != b_count) begin
+      tb_error($sformatf("writes left open after safe state: AW %0d, W %0d, B %0d", aw_count, w_count, b_count));
+    end
+    if (ar_busy || aw_busy || w_busy) tb_error("a valid is still waiting at the end");
+    if (late_starts != 0) tb_error($sformatf("%0d AXI transfers started in safe state", late_starts));
+    check_quiet_after_safe();
+  endtask
+
+  // ==========================================================================
+  // Checked read behind a failing epoch at D 32
+  // ==========================================================================
+  // The primary's last instruction before a checked pop is upset. The pop is
+  // presented at the forced close, the checker then fails that epoch and
+  // never presents its own request. The rollback must cancel the wait for
+  // it, or a DEVREQ fault would land inside the restore and raise safe state.
+  task test_probe_devreq_flush();
+    seq_op_t ops[$];
+    longint fault_cycle;
+    longint request;
+    max_cycles = 40_000;
+    device_setup();
+    configure(32, 64);
+    filler(ops, 30);
+    ops.push_back(op_load(21, SEQUENCE_BASE));
+    ops.push_back(op_alu(22, 32'h1, 21));
+    filler(ops, 60);
+    u_seq_pri.corrupt_commit(29, 32'h0000_0400);
+    request = -1;
+    fork
+      while (request < 0 && longint'(cycle) < 10_000) begin
+        @(negedge clk);
+        if (pri_data_req.valid && !pri_core_in.halt && pri_data_req.addr == SEQUENCE_BASE) begin
+          request = longint'(cycle);
+        end
+      end
+      begin
+        start_program(ops, 1'b0);
+        wait_quiet(20_000);
+      end
+    join
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_MISMATCH, fault_cycle);
+    measure_restore(fault_cycle);
+    $display("tb: pop first presented at %0d, fault at %0d, restore %0d to %0d", request, fault_cycle,
+             restore_start_cycle, restore_end_cycle);
+    if (request < 0 || request >= restore_start_cycle ||
+        request + cfg_delay + DEVREQ_MARGIN <= restore_start_cycle) begin
+      tb_error("the pop was not presented with its checker window reaching into the restore");
+    end
+    expect_reads(SEQUENCE_BASE, 1, "sequence FIFO");
+    expect_register(22, sequence_value(0) + 1, "pop");
+  endtask
+
+  // ==========================================================================
+  // Interrupt while a checked read waits
+  // ==========================================================================
+  // With interrupts enabled and D 32, the line rises in the cycle the pop is
+  // first presented, while it waits for its epoch and the checker. The core
+  // takes the interrupt at the boundary if the pop is not yet accepted, and
+  // runs the pop after the handler. Either way the register is read once, by
+  // the pop that commits, and nothing is a fault.
+  task test_probe_irq_checked_read();
+    seq_op_t ops[$];
+    longint presented;
+    longint accepted;
+    longint trap_cycle;
+    int unsigned pops;
+    bit done;
+    max_cycles = 40_000;
+    device_setup();
+    configure(32, 64);
+    ops.push_back(op_irq_enable());
+    filler(ops, 30);
+    ops.push_back(op_load(21, SEQUENCE_BASE));
+    ops.push_back(op_alu(22, 32'h1, 21));
+    filler(ops, 60);
+    presented  = -1;
+    accepted   = -1;
+    trap_cycle = -1;
+    pops       = 0;
+    done       = 1'b0;
+    fork
+      while (!done) begin
+        @(negedge clk);
+        if (presented < 0 && pri_data_req.valid && !pri_core_in.halt && pri_data_req.addr == SEQUENCE_BASE) begin
+          presented = longint'(cycle);
+          raise_irq(3'b100);
+        end
+        if (accepted < 0 && pri_data_req.valid && pri_core_in.data_ready && !pri_core_in.halt &&
+            pri_data_req.addr == SEQUENCE_BASE) accepted = longint'(cycle);
+        if (trap_cycle < 0 && pri_commit.valid && pri_commit.last && pri_commit.trap &&
+            pri_commit.interrupt) trap_cycle = longint'(cycle);
+        if (axi_arvalid && axi_arready && axi_araddr == SEQUENCE_BASE) pops++;
+      end
+      begin
+        start_program(ops, 1'b0);
+        wait_quiet(20_000);
+        done = 1'b1;
+      end
+    join
+    $display("tb: pop presented at %0d, accepted at %0d, interrupt entry at %0d, %0d reads", presented,
+             accepted, trap_cycle, pops);
+    check_end();
+    if (presented < 0) tb_error("the pop was never presented");
+    if (u_ref.interrupts != 1) tb_error($sformatf("%0d interrupt entries, expected 1", u_ref.interrupts));
+    expect_reads(SEQUENCE_BASE, 1, "sequence FIFO");
+    expect_register(22, sequence_value(0) + 1, "pop");
+  endtask
+
+  // ==========================================================================
+  // Apply while both cores sleep in WFI
+  // ==========================================================================
+  // A primary idle after WFI does not delay an apply, so an apply from D 8
+  // to D 20 must load long before the wake, 1,500 idle cycles later.
+  task test_probe_apply_in_wfi();
+    seq_op_t ops[$];
+    apply_cfg_t cfg;
+    longint written;
+    int unsigned wfi_index;
+    max_cycles = 40_000;
+    apply_start(8, 64);
+    alu_program(ops, 40);
+    wfi_index = ops.size();
+    ops.push_back(op_wfi());
+    alu_program(ops, 60);
+    wfi_wake_delay = 1500;
+    cfg = model_cfg;
+    cfg.delay = 20;
+    write_shadows(cfg);
+    start_program(ops, 1'b0);
+    while (!(u_seq_pri.idle_after_wfi() && pri_retired() == wfi_index + 1) && longint'(cycle) < 10_000) begin
+      @(posedge clk);
+    end
+    wait_cycles(3 * cfg_interval + cfg_delay + 40);
+    if (!u_seq_chk.idle_after_wfi()) tb_error("checker not idle in the WFI");
+    written = longint'(cycle);
+    apply_ctrl(cfg);
+    if (irq != '0) tb_error("the wake came before the apply loaded");
+    $display("tb: apply written at %0d, loaded by %0d, cores still asleep %0b", written, apb_last_cycle,
+             u_seq_pri.idle_after_wfi() && u_seq_chk.idle_after_wfi());
+    if (!u_seq_pri.idle_after_wfi()) tb_error("the primary left the WFI during the apply");
+    wait_quiet(20_000);
+    check_end();
+    apb_expect(REG_DELAY + REG_ACTIVE_OFFSET, 32'd20, "active DELAY");
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run_test_probe(string name, output bit found);
@@ -814,6 +1047,10 @@
       "probe_reset_checked_issued":     test_probe_reset_checked_read(1'b1);
       "probe_two_faults":               test_probe_two_faults();
       "probe_apply_in_restore":         test_probe_apply_in_restore();
+      "probe_safe_state_transfers":     test_probe_safe_state_transfers();
+      "probe_devreq_flush":             test_probe_devreq_flush();
+      "probe_irq_checked_read":         test_probe_irq_checked_read();
+      "probe_apply_in_wfi":             test_probe_apply_in_wfi();
       default: found = 1'b0;
     endcase
   endtask

@@ -133,7 +133,9 @@ block relies on them and the testbench core models implement them.
    access fault in ``data_rsp_err``, after which the core takes a load
    access-fault trap. A store's response carries no data and means that the
    store holds a slot in the store FIFO. The core commits the store after
-   that response.
+   that response. A data request that has not been accepted may be
+   withdrawn, when the core takes an interrupt at that boundary instead. It
+   then has no effect on the block.
 5. Commit beats are driven from core flops, at most one per cycle. An
    instruction that writes several image words (a trap entry, a CSR
    instruction, an FP operation that sets ``fflags``) uses one beat per word
@@ -359,6 +361,11 @@ stores leave on AW and W in commit order, at one per cycle, with several
 writes outstanding. No store of an unconfirmed epoch ever reaches AXI. A
 store of a discarded epoch never reaches AXI.
 
+A store whose B response is not OKAY is not sent again. Memory then holds
+whatever the subordinate left at that address, and a later load of it returns
+that, because the store leaves the FIFO with its B response. Only STATUS and
+WERR_ADDR show the error.
+
 6 APB4 target
 =============
 
@@ -559,7 +566,11 @@ recovery.
 8.3 Escalation
 --------------
 
-At most RETRY_BUDGET rollbacks are allowed per RETRY_WINDOW cycles.
+At most RETRY_BUDGET rollbacks are allowed per RETRY_WINDOW cycles. The
+window is fixed, not sliding. A rollback that starts while no window is open
+opens one of RETRY_WINDOW cycles and counts as its first rollback. Every
+rollback that starts inside the window counts against the budget, and the
+count returns to zero when the window ends.
 ``safe_state_o`` is raised within 8 cycles of a fault event that would exceed
 the budget, an uncorrectable image word, or any fault during recovery.
 Recovery lasts from the fault event until the first epoch after the restore

@@ -13,7 +13,10 @@ by hand and not run at the time they were raised. The revision of the
 device-read rules (the speculative-read window, checked reads after
 confirmation and recoverable replay differences) was read once more by a
 reviewer who had no part in it, which added DR-11 to DR-15. The findings M-1
-to M-4 came from the epoch-protocol Murphi model. The table gives the fix
+to M-4 came from the epoch-protocol Murphi model. V-1 was found by reasoning
+about the fault model while verification was closed. Its fix, the signature
+word, was read by a reviewer who had no part in it, which added V-2 to V-8,
+worked by hand from the specification. The table gives the fix
 and the test or run that covers each finding. A test named here is in the
 test lists of the Makefile, and its present result is in the README's
 known-issues list when it fails.
@@ -253,3 +256,71 @@ The findings of every reading and of the models are listed in the following tabl
        replay have ended.
      - Epoch-protocol Murphi model (case E13), sync controller unit test
        ``apply_fault``, top-level test ``dr10_apply_fault``.
+   * - V-1
+     - An upset in a core's request path alone (the address or size of a
+       load request, or a fetch address) read the wrong word. Both cores
+       received the same data and committed the same fields, so the
+       signatures matched and the wrong data went undetected.
+     - high
+     - Each core's signature folds, with every commit beat, the data
+       requests and fetch addresses that the core accepted since its
+       previous beat (specification section 4.2).
+     - Top-level tests ``reqpath_*`` (load address and size, store, fetch,
+       speculative and checked reads, in either core at D = 1, 8 and 32,
+       in the stagger window, during recovery, and a campaign over 12
+       seeds).
+   * - V-2
+     - Spans restarted at the flush. Requests that the two cores accepted
+       between the fault event and their halt belong to different points of
+       their streams, so the first beat after every restore could differ
+       and raise safe state.
+     - high
+     - Requests accepted up to the last cycle of the restore are never
+       folded. Both spans start when ``restore.active`` falls.
+     - Every rollback test, with the signature monitor on.
+   * - V-3
+     - Fetch addresses were combined by XOR alone. One upset bit held over
+       an even number of fetches in a span, or two fetches swapped, cancelled
+       and left wrong control flow undetected.
+     - high
+     - Each request rotates the fold left by one bit before it is XORed in.
+     - ``reqpath_fetch_*``, assertion of the fold step in the signature
+       unit's checker.
+   * - V-4
+     - Only the last data request of a span was kept, so a phantom request
+       raised by an upset before the real one was hidden.
+     - medium
+     - Every data request of the span is folded in order, by the same rule.
+     - ``reqpath_load_*``, checker assertion of at most one request per
+       span in fault-free runs.
+   * - V-5
+     - A fetch to a device-class address was issued on AR. An upset fetch
+       address could pop a device register, which a rollback cannot undo.
+     - medium
+     - A device-class fetch is never issued. It is answered in order as an
+       access fault (specification section 5.1).
+     - Store FIFO unit tests of device-class fetches.
+   * - V-6
+     - Nothing said whether an epoch close ends a span. Clearing spans at a
+       primary's age close without a beat would cut the two cores' spans at
+       different points.
+     - low
+     - A close never ends a span (specification section 4.2).
+     - Closes by age in every top-level test, with the signature monitor on.
+   * - V-7
+     - Nothing said that a core in reset or in a restore presents no
+       request.
+     - low
+     - Rules 7 and 9 of the lockstep port.
+     - Reset tests, signature checker assertion of no request during a
+       restore.
+   * - V-8
+     - A read in the speculative window held by an apply and turned into a
+       checked read by the new regions would wait for a checker request that
+       had already passed, and raise DEVREQ.
+     - medium
+     - The checker's request is recorded from acceptance whatever the
+       load's class, and a reclassified checked read compares against the
+       record.
+     - Top-level test ``apply_device_read_life`` (three reads that became
+       checked), store FIFO unit test of a held read.

@@ -5,9 +5,9 @@
 package bya_apb_pkg;
 
   class bya_apb_driver;
-    virtual bya_apb_if bus;
-    int                error_count;
-    logic [63:0]       last_cycle;
+    virtual bya_apb_if        bus;
+    int                       error_count;
+    logic              [63:0] last_cycle;
 
     function new(virtual bya_apb_if bus);
       this.bus = bus;
@@ -24,8 +24,8 @@ package bya_apb_pkg;
     endtask
 
     // Setup, access, and sampling in the middle of the cycle away from the edge
-    task access(logic [11:0] addr, logic write, logic [31:0] wdata, logic [3:0] strobe,
-                output logic [31:0] rdata, output logic slverr);
+    task access (logic [11:0] addr, logic write, logic [31:0] wdata, logic [3:0] strobe,
+                 output logic [31:0] rdata, output logic slverr);
       @(posedge bus.clk_i);
       bus.psel    <= 1'b1;
       bus.penable <= 1'b0;
@@ -56,16 +56,16 @@ package bya_apb_pkg;
     task write(logic [11:0] addr, logic [31:0] data, bit expect_error);
       logic [31:0] unused;
       logic slverr;
-      access(addr, 1'b1, data, 4'hF, unused, slverr);
+      access (addr, 1'b1, data, 4'hF, unused, slverr);
       if (slverr !== expect_error) begin
-        fail($sformatf("write 0x%03x = 0x%08x: PSLVERR %b, expected %b", addr, data, slverr,
-                       expect_error));
+        fail($sformatf(
+             "write 0x%03x = 0x%08x: PSLVERR %b, expected %b", addr, data, slverr, expect_error));
       end
     endtask
 
     task read(logic [11:0] addr, output logic [31:0] data, input bit expect_error);
       logic slverr;
-      access(addr, 1'b0, '0, 4'h0, data, slverr);
+      access (addr, 1'b0, '0, 4'h0, data, slverr);
       if (slverr !== expect_error) begin
         fail($sformatf("read 0x%03x: PSLVERR %b, expected %b", addr, slverr, expect_error));
       end

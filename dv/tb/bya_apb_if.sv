@@ -10,8 +10,8 @@ interface bya_apb_if (
   logic        pwrite;
   logic [11:0] paddr;
   logic [31:0] pwdata;
-  logic [3:0]  pstrb;
-  logic [2:0]  pprot;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;

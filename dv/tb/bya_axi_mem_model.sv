@@ -6,72 +6,72 @@ module bya_axi_mem_model
   import bya_pkg::*;
   import bya_tb_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic [63:0]           cycle_i,
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [63:0] cycle_i,
 
-    input  logic                  awvalid_i,
-    output logic                  awready_o,
-    input  logic [ADDR_W-1:0]     awaddr_i,
-    input  logic                  wvalid_i,
-    output logic                  wready_o,
-    input  logic [DATA_W-1:0]     wdata_i,
-    input  logic [STRB_W-1:0]     wstrb_i,
-    output logic                  bvalid_o,
-    input  logic                  bready_i,
-    output logic [1:0]            bresp_o,
+    input  logic              awvalid_i,
+    output logic              awready_o,
+    input  logic [ADDR_W-1:0] awaddr_i,
+    input  logic              wvalid_i,
+    output logic              wready_o,
+    input  logic [DATA_W-1:0] wdata_i,
+    input  logic [STRB_W-1:0] wstrb_i,
+    output logic              bvalid_o,
+    input  logic              bready_i,
+    output logic [       1:0] bresp_o,
 
-    input  logic                  arvalid_i,
-    output logic                  arready_o,
-    input  logic [ADDR_W-1:0]     araddr_i,
-    input  logic [2:0]            arprot_i,
-    input  logic [2:0]            arsize_i,
-    output logic                  rvalid_o,
-    input  logic                  rready_i,
-    output logic [DATA_W-1:0]     rdata_o,
-    output logic [1:0]            rresp_o,
-    output logic                  rlast_o
+    input  logic              arvalid_i,
+    output logic              arready_o,
+    input  logic [ADDR_W-1:0] araddr_i,
+    input  logic [       2:0] arprot_i,
+    input  logic [       2:0] arsize_i,
+    output logic              rvalid_o,
+    input  logic              rready_i,
+    output logic [DATA_W-1:0] rdata_o,
+    output logic [       1:0] rresp_o,
+    output logic              rlast_o
 );
 
   // ==========================================================================
   // Settings
   // ==========================================================================
-  int unsigned read_latency_min  = 1;
-  int unsigned read_latency_max  = 4;
-  int unsigned write_latency_min = 1;
-  int unsigned write_latency_max = 4;
-  int unsigned ready_percent     = 100;
-  int unsigned valid_percent     = 100;
+  int unsigned        read_latency_min = 1;
+  int unsigned        read_latency_max = 4;
+  int unsigned        write_latency_min = 1;
+  int unsigned        write_latency_max = 4;
+  int unsigned        ready_percent = 100;
+  int unsigned        valid_percent = 100;
 
-  logic [31:0] device_base     = DEV_BASE_RESET;
-  logic [31:0] device_mask     = DEV_MASK_RESET;
-  logic [31:0] actuator_base   = ACT_BASE_RESET;
-  logic [31:0] actuator_mask   = ACT_MASK_RESET;
-  int unsigned device_latency  = 0;
+  logic        [31:0] device_base = DEV_BASE_RESET;
+  logic        [31:0] device_mask = DEV_MASK_RESET;
+  logic        [31:0] actuator_base = ACT_BASE_RESET;
+  logic        [31:0] actuator_mask = ACT_MASK_RESET;
+  int unsigned        device_latency = 0;
 
-  bit          read_error_at   [logic [31:0]];
-  bit          write_error_at  [logic [31:0]];
-  logic [31:0] sensor_values   [logic [31:0]][$];
-  bit          sensor_single   [logic [31:0]];
-  int unsigned sensor_reads    [logic [31:0]];
-  logic [31:0] ordered_after   [logic [31:0]];
+  bit                 read_error_at                  [logic [31:0]];
+  bit                 write_error_at                 [logic [31:0]];
+  logic        [31:0] sensor_values                  [logic [31:0]] [$];
+  bit                 sensor_single                  [logic [31:0]];
+  int unsigned        sensor_reads                   [logic [31:0]];
+  logic        [31:0] ordered_after                  [logic [31:0]];
 
   // ==========================================================================
   // Device registers by kind
   // ==========================================================================
   // Device-class addresses have a side effect on read unless a range below
   // declares them latched. FIFO windows pop on a read of any of their words.
-  logic [31:0] latched_base    [$];
-  logic [31:0] latched_mask    [$];
-  int unsigned fifo_bytes      [logic [31:0]];
-  logic [31:0] fifo_values     [logic [31:0]][$];
-  logic [31:0] clear_value     [logic [31:0]];
-  logic [31:0] select_addr     = '1;
-  logic [31:0] result_addr     = '1;
-  logic [31:0] select_value;
-  int unsigned select_writes;
+  logic        [31:0] latched_base                   [$];
+  logic        [31:0] latched_mask                   [$];
+  int unsigned        fifo_bytes                     [logic [31:0]];
+  logic        [31:0] fifo_values                    [logic [31:0]] [$];
+  logic        [31:0] clear_value                    [logic [31:0]];
+  logic        [31:0] select_addr = '1;
+  logic        [31:0] result_addr = '1;
+  logic        [31:0] select_value;
+  int unsigned        select_writes;
 
-  int          error_count;
+  int                 error_count;
 
   // ==========================================================================
   // Storage and records
@@ -89,17 +89,17 @@ module bya_axi_mem_model
     logic [63:0] due;
   } response_t;
 
-  logic [31:0]   memory          [logic [29:0]];
-  write_record_t device_writes   [$];
-  int unsigned   device_write_count [logic [31:0]];
-  int unsigned   total_reads;
-  int unsigned   total_writes;
-  int unsigned   fetch_reads;
+  logic          [31:0] memory            [logic [29:0]];
+  write_record_t        device_writes     [$];
+  int unsigned          device_write_count[logic [31:0]];
+  int unsigned          total_reads;
+  int unsigned          total_writes;
+  int unsigned          fetch_reads;
 
-  logic [31:0]   pending_aw      [$];
-  write_record_t pending_w       [$];
-  response_t     read_queue      [$];
-  response_t     write_queue     [$];
+  logic          [31:0] pending_aw        [$];
+  write_record_t        pending_w         [$];
+  response_t            read_queue        [$];
+  response_t            write_queue       [$];
 
   // ==========================================================================
   // Test interface
@@ -129,8 +129,7 @@ module bya_axi_mem_model
     memory[addr[31:2]] = value;
   endfunction
 
-  function automatic void expect_write_before_read(logic [31:0] write_addr,
-                                                   logic [31:0] read_addr);
+  function automatic void expect_write_before_read(logic [31:0] write_addr, logic [31:0] read_addr);
     ordered_after[read_addr] = write_addr;
   endfunction
 
@@ -144,7 +143,7 @@ module bya_axi_mem_model
     fifo_bytes[base] = bytes;
     for (int unsigned offset = 0; offset < bytes; offset += 4) begin
       if (memory.exists((base + offset) >> 2)) begin
-        fifo_values[base].push_back(memory[(base + offset) >> 2]);
+        fifo_values[base].push_back(memory[(base+offset)>>2]);
       end
     end
   endfunction
@@ -199,11 +198,11 @@ module bya_axi_mem_model
 
   // Hex image: "@word_address" lines set the position, other lines hold one word each
   function automatic int load_hex(string path, logic [31:0] byte_base);
-    int          fd;
-    int          count;
-    string       line;
-    logic [31:0] value;
-    logic [31:0] addr;
+    int           fd;
+    int           count;
+    string        line;
+    logic  [31:0] value;
+    logic  [31:0] addr;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("ERROR: %m: cannot open %s", path);
@@ -212,7 +211,9 @@ module bya_axi_mem_model
     end
     addr  = byte_base;
     count = 0;
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       if ($fgets(line, fd) == 0) break;
       if (line.len() == 0 || line[0] == "/" || line[0] == "#" || line[0] == "\n") continue;
       if (line[0] == "@") begin
@@ -258,8 +259,11 @@ module bya_axi_mem_model
       if (!sensor_single[addr]) sensor_values[addr].push_back(value + 32'd1);
       return value;
     end
-    if ((sensor_single.exists(addr) && sensor_single[addr]) ||
-        (memory.exists(addr[31:2]) && sensor_reads[addr] > 1)) begin
+    if ((sensor_single.exists(
+            addr
+        ) && sensor_single[addr]) || (memory.exists(
+            addr[31:2]
+        ) && sensor_reads[addr] > 1)) begin
       $display("ERROR: %m: second read of sensor 0x%08x at cycle %0d", addr, cycle_i);
       error_count++;
       return 32'hDEAD_0000 | 32'(sensor_reads[addr]);
@@ -282,7 +286,7 @@ module bya_axi_mem_model
 
   always @(posedge clk_i or negedge rst_ni) begin
     logic [31:0] data;
-    logic [1:0]  resp;
+    logic [1:0] resp;
     int unsigned latency;
     logic showing;
     write_record_t record;
@@ -309,8 +313,11 @@ module bya_axi_mem_model
         if (arprot_i[2]) fetch_reads++;
         if (in_device(araddr_i)) begin
           latency += device_latency;
-          if (ordered_after.exists(araddr_i) &&
-              !device_write_count.exists(ordered_after[araddr_i])) begin
+          if (ordered_after.exists(
+                  araddr_i
+              ) && !device_write_count.exists(
+                  ordered_after[araddr_i]
+              )) begin
             $display("ERROR: %m: device read of 0x%08x before the write to 0x%08x (cycle %0d)",
                      araddr_i, ordered_after[araddr_i], cycle_i);
             error_count++;

@@ -6,40 +6,40 @@ module bya_close_checker
   import bya_pkg::*;
   import bya_tb_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic [63:0]           cycle_i,
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [63:0] cycle_i,
 
     // Lockstep ports of the block
-    input bya_commit_beat_t      pri_commit_i,
-    input bya_data_req_t         pri_data_req_i,
-    input bya_core_in_t          pri_core_in_i,
-    input bya_restore_t          pri_restore_i,
-    input bya_commit_beat_t      chk_commit_i,
+    input bya_commit_beat_t pri_commit_i,
+    input bya_data_req_t    pri_data_req_i,
+    input bya_core_in_t     pri_core_in_i,
+    input bya_restore_t     pri_restore_i,
+    input bya_commit_beat_t chk_commit_i,
 
     // AXI handshakes
-    input logic                  bvalid_i,
-    input logic                  bready_i,
-    input logic                  arvalid_i,
-    input logic                  arready_i,
-    input logic [ADDR_W-1:0]     araddr_i,
-    input logic [2:0]            arprot_i,
+    input logic              bvalid_i,
+    input logic              bready_i,
+    input logic              arvalid_i,
+    input logic              arready_i,
+    input logic [ADDR_W-1:0] araddr_i,
+    input logic [       2:0] arprot_i,
 
     // APB writes
     input logic                  psel_i,
     input logic                  penable_i,
     input logic                  pwrite_i,
     input logic [APB_ADDR_W-1:0] paddr_i,
-    input logic [DATA_W-1:0]     pwdata_i,
-    input logic [STRB_W-1:0]     pstrb_i,
+    input logic [    DATA_W-1:0] pwdata_i,
+    input logic [    STRB_W-1:0] pstrb_i,
     input logic                  pready_i,
     input logic                  pslverr_i,
 
-    input logic                  safe_state_i,
+    input logic safe_state_i,
 
     // Seen inside the block: the close event and the parameters in force
-    input bya_close_t            close_i,
-    input bya_cfg_t              cfg_i
+    input bya_close_t close_i,
+    input bya_cfg_t   cfg_i
 );
 
   // ==========================================================================
@@ -60,9 +60,9 @@ module bya_close_checker
 
   localparam int unsigned PRINT_LIMIT = 12;
 
-  bit          enable = 1'b1;
-  bit          verbose;
-  int          error_count;
+  bit enable = 1'b1;
+  bit verbose;
+  int error_count;
 
   // ==========================================================================
   // Records
@@ -113,71 +113,71 @@ module bya_close_checker
   } log_entry_t;
 
   // Parameters: shadows from APB writes, in force from the block
-  bya_cfg_t        shadow;
-  bya_cfg_t        active_q;
-  bit              apply_wait;
-  bit              apply_parked;
-  bit              apply_blocked;
+  bya_cfg_t               shadow;
+  bya_cfg_t               active_q;
+  bit                     apply_wait;
+  bit                     apply_parked;
+  bit                     apply_blocked;
 
   // Open epoch
-  longint unsigned epoch_count;
-  longint unsigned epoch_stores;
-  longint unsigned epoch_first_cycle;
-  bit              mid_instruction;
-  bit              age_reported;
+  longint unsigned        epoch_count;
+  longint unsigned        epoch_stores;
+  longint unsigned        epoch_first_cycle;
+  bit                     mid_instruction;
+  bit                     age_reported;
 
   // Instruction indices and closed epochs
-  longint unsigned pri_idx;
-  longint unsigned chk_idx;
-  epoch_t          epochs[$];
-  longint unsigned confirmed_end;
+  longint unsigned        pri_idx;
+  longint unsigned        chk_idx;
+  epoch_t                 epochs                  [         $];
+  longint unsigned        confirmed_end;
 
   // Store FIFO slots, oldest first, and stores to device-class addresses
-  slot_t           slots[$];
-  longint unsigned device_store_idx[$];
-  longint unsigned store_level_cycle;
-  longint unsigned log_level_cycle;
-  longint unsigned store_full_cycle;
+  slot_t                  slots                   [         $];
+  longint unsigned        device_store_idx        [         $];
+  longint unsigned        store_level_cycle;
+  longint unsigned        log_level_cycle;
+  longint unsigned        store_full_cycle;
 
   // Replay log entries, oldest first. An epoch's entries are freed at its
   // confirm, which the ports do not show. It lies between the checker's
   // close and the confirm slack, so the occupancy is known as a range: the
   // most with every free as late as possible, the fewest with every free as
   // early as possible and only sure entries.
-  log_entry_t      log_entries[$];
-  longint unsigned early_end;
-  int unsigned     log_most;
-  int unsigned     log_fewest;
-  longint unsigned log_due_cycle;
-  bit              log_due;
-  bit              log_overrun_reported;
-  bit              after_wfi;
-  longint unsigned log_window_closes;
-  longint unsigned log_overruns;
+  log_entry_t             log_entries             [         $];
+  longint unsigned        early_end;
+  int unsigned            log_most;
+  int unsigned            log_fewest;
+  longint unsigned        log_due_cycle;
+  bit                     log_due;
+  bit                     log_overrun_reported;
+  bit                     after_wfi;
+  longint unsigned        log_window_closes;
+  longint unsigned        log_overruns;
 
   // Data request of the primary
-  bit              request_open;
-  bit              request_write;
-  bit              request_issued;
-  logic [31:0]     request_addr;
-  longint unsigned request_idx;
+  bit                     request_open;
+  bit                     request_write;
+  bit                     request_issued;
+  logic            [31:0] request_addr;
+  longint unsigned        request_idx;
 
   // Rollback and safe state
-  bit              restore_q;
-  bit              safe_q;
-  bit              halt_q;
-  longint          last_fault_sign;
-  open_close_t     waiting[$];
+  bit                     restore_q;
+  bit                     safe_q;
+  bit                     halt_q;
+  longint                 last_fault_sign;
+  open_close_t            waiting                 [         $];
 
   // End of the first epoch after each rollback, for tests that place faults
-  longint unsigned first_end_after_rollback[$];
-  bit              rollback_seen;
+  longint unsigned        first_end_after_rollback[         $];
+  bit                     rollback_seen;
 
   // Statistics
-  longint unsigned closes;
-  longint unsigned closes_by[TRIG_KINDS];
-  longint unsigned mandatory_checked;
-  longint unsigned age_overrun;
+  longint unsigned        closes;
+  longint unsigned        closes_by               [TRIG_KINDS];
+  longint unsigned        mandatory_checked;
+  longint unsigned        age_overrun;
 
   // ==========================================================================
   // Helpers
@@ -231,7 +231,7 @@ module bya_close_checker
       void'(device_store_idx.pop_front());
     end
     log_entries = log_entries.find(item) with (item.idx >= confirmed_end);
-    early_end = confirmed_end;
+    early_end   = confirmed_end;
     foreach (epochs[i]) begin
       if (epochs[i].checker_cycle < 0) break;
       early_end = epochs[i].end_idx;
@@ -248,7 +248,8 @@ module bya_close_checker
   endfunction
 
   function automatic bit entry_at(longint unsigned idx, entry_kind_e kind);
-    foreach (log_entries[i]) if (log_entries[i].idx == idx && log_entries[i].kind == kind) return 1'b1;
+    foreach (log_entries[i])
+    if (log_entries[i].idx == idx && log_entries[i].kind == kind) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -270,18 +271,19 @@ module bya_close_checker
   // ==========================================================================
   function automatic void rollback(longint unsigned restart_idx, longint unsigned checker_idx);
     slot_t kept[$];
-    foreach (slots[i]) if (slots[i].committed && slots[i].idx < restart_idx) kept.push_back(slots[i]);
-    slots = kept;
+    foreach (slots[i])
+    if (slots[i].committed && slots[i].idx < restart_idx) kept.push_back(slots[i]);
+    slots            = kept;
     device_store_idx = device_store_idx.find(item) with (item < restart_idx);
-    epochs = epochs.find(item) with (item.end_idx <= restart_idx);
+    epochs           = epochs.find(item) with (item.end_idx <= restart_idx);
     // A mismatching epoch that the checker passed is not confirmed, so the
     // confirmed end may step back here
-    confirmed_end = restart_idx;
-    log_entries   = log_entries.find(item) with (item.idx >= restart_idx);
-    early_end     = restart_idx;
-    pri_idx       = restart_idx;
-    chk_idx       = checker_idx;
-    rollback_seen = 1'b1;
+    confirmed_end    = restart_idx;
+    log_entries      = log_entries.find(item) with (item.idx >= restart_idx);
+    early_end        = restart_idx;
+    pri_idx          = restart_idx;
+    chk_idx          = checker_idx;
+    rollback_seen    = 1'b1;
   endfunction
 
   // ==========================================================================
@@ -310,8 +312,8 @@ module bya_close_checker
     due[TRIG_STORE_SLOT] = request_open && request_write && cycle_i <= store_full_cycle + LEVEL_SLACK;
     if (request_open && !request_write && !request_issued && device_class(request_addr)) begin
       due[TRIG_DEVICE_STORE] = unconfirmed_device_store();
-      due[TRIG_CHECKED_READ] = !in_spec_window(request_addr, active_q.spec_en, active_q.spec_base,
-                                               active_q.spec_mask);
+      due[TRIG_CHECKED_READ] =
+          !in_spec_window(request_addr, active_q.spec_en, active_q.spec_base, active_q.spec_mask);
     end
     due[TRIG_APPLY] = apply_wait;
 
@@ -338,7 +340,7 @@ module bya_close_checker
         shadow.spec_en   = data[0];
       end
       REG_SPEC_MASK: shadow.spec_mask = data;
-      default: ;
+      default:       ;
     endcase
   endfunction
 
@@ -354,8 +356,8 @@ module bya_close_checker
     end
     if (!apply_wait) fail("parameters in force changed with no apply pending");
     if (epoch_count != 0 || mid_instruction) begin
-      fail($sformatf("parameters in force changed with %0d instructions in the open epoch",
-                     epoch_count));
+      fail($sformatf(
+           "parameters in force changed with %0d instructions in the open epoch", epoch_count));
     end
     if (cfg_i.interval != shadow.interval || cfg_i.delay != shadow.delay ||
         cfg_i.dev_base != shadow.dev_base || cfg_i.dev_mask != shadow.dev_mask ||
@@ -382,42 +384,57 @@ module bya_close_checker
       return;
     end
     if (64'(close_i.count) != (epoch_count & ((64'd1 << ICOUNT_W) - 1))) begin
-      fail($sformatf("close event counts %0d instructions, the epoch holds %0d", close_i.count,
-                     epoch_count));
+      fail($sformatf(
+           "close event counts %0d instructions, the epoch holds %0d", close_i.count, epoch_count));
     end
 
     triggers_due(due, with_beat, beat);
     if (due[TRIG_HIGH_WATER] && cycle_i > store_level_cycle + LEVEL_SLACK &&
-        log_fewest < REPLAY_HIGH_WATER) log_window_closes++;
+        log_fewest < REPLAY_HIGH_WATER)
+      log_window_closes++;
     any   = 1'b0;
     names = "";
     for (int i = 0; i < int'(TRIG_KINDS); i++) begin
       if (due[i]) begin
         if (!any) closes_by[i]++;
-        any = 1'b1;
+        any   = 1'b1;
         names = {names, " ", trigger_name(trigger_e'(i))};
       end
     end
     if (verbose) begin
-      $display("close: cycle %0d, %0d instructions ending at %0d %s, FIFO %0d, log %0d to %0d,%s", cycle_i,
-               epoch_count, pri_idx, with_beat ? "after a beat" : "without a beat", slots.size(), log_fewest,
-               log_most, any ? names : " nothing due yet");
+      $display("close: cycle %0d, %0d instructions ending at %0d %s, FIFO %0d, log %0d to %0d,%s",
+               cycle_i, epoch_count, pri_idx, with_beat ? "after a beat" : "without a beat",
+               slots.size(), log_fewest, log_most, any ? names : " nothing due yet");
       if (log_due) $display("close: log high water owed since cycle %0d", log_due_cycle);
     end
     if (!any) begin
       where = with_beat ? "after a beat" : "in a cycle without a beat";
-      waiting.push_back('{cycle_i, cycle_i + FAULT_LOOKAHEAD, epoch_count, $sformatf(
-                         "epoch of %0d instructions ending at instruction %0d closed at cycle %0d %s with no trigger due (%0d stores, age %0d of %0d, FIFO %0d slots, log %0d to %0d entries)",
-                         epoch_count, pri_idx, cycle_i, where, epoch_stores,
-                         cycle_i - epoch_first_cycle, interval_cycles(), slots.size(),
-                         log_fewest, log_most)});
+      waiting.push_back('{cycle_i, cycle_i + FAULT_LOOKAHEAD, epoch_count,
+                        $sformatf(
+                            "epoch of %0d instructions ending at instruction %0d closed at cycle %0d %s with no trigger due (%0d stores, age %0d of %0d, FIFO %0d slots, log %0d to %0d entries)",
+                            epoch_count,
+                            pri_idx,
+                            cycle_i,
+                            where,
+                            epoch_stores,
+                            cycle_i
+                            -
+                            epoch_first_cycle,
+                            interval_cycles
+                            (),
+                            slots.size
+                            (),
+                            log_fewest,
+                            log_most
+                        )
+                        });
     end
 
     if (rollback_seen) first_end_after_rollback.push_back(pri_idx);
     apply_blocked = 1'b0;
     rollback_seen = 1'b0;
     epochs.push_back('{pri_idx, -1});
-    epoch_count  = 0;
+    epoch_count = 0;
     epoch_stores = 0;
     age_reported = 1'b0;
     log_overrun_reported = 1'b0;
@@ -429,9 +446,9 @@ module bya_close_checker
   // Cycle behaviour
   // ==========================================================================
   always @(posedge clk_i or negedge rst_ni) begin
-    bit  with_beat;
-    bit  due[TRIG_KINDS];
-    bit  fault_sign;
+    bit with_beat;
+    bit due[TRIG_KINDS];
+    bit fault_sign;
     if (!rst_ni) begin
       shadow            = CFG_RESET;
       active_q          = CFG_RESET;
@@ -450,27 +467,27 @@ module bya_close_checker
       slots.delete();
       device_store_idx.delete();
       log_entries.delete();
-      early_end         = 0;
-      log_most          = 0;
-      log_fewest        = 0;
-      log_due           = 1'b0;
-      log_due_cycle     = 0;
+      early_end            = 0;
+      log_most             = 0;
+      log_fewest           = 0;
+      log_due              = 1'b0;
+      log_due_cycle        = 0;
       log_overrun_reported = 1'b0;
-      after_wfi         = 1'b0;
-      store_level_cycle = 0;
-      log_level_cycle   = 0;
-      store_full_cycle  = 0;
-      request_open      = 1'b0;
-      request_write     = 1'b0;
-      request_issued    = 1'b0;
-      request_addr      = '0;
-      request_idx       = 0;
-      rollback_seen     = 1'b0;
+      after_wfi            = 1'b0;
+      store_level_cycle    = 0;
+      log_level_cycle      = 0;
+      store_full_cycle     = 0;
+      request_open         = 1'b0;
+      request_write        = 1'b0;
+      request_issued       = 1'b0;
+      request_addr         = '0;
+      request_idx          = 0;
+      rollback_seen        = 1'b0;
       first_end_after_rollback.delete();
-      restore_q         = 1'b0;
-      safe_q            = 1'b0;
-      last_fault_sign   = -1;
-      halt_q            = 1'b0;
+      restore_q       = 1'b0;
+      safe_q          = 1'b0;
+      last_fault_sign = -1;
+      halt_q          = 1'b0;
       // Closes still waiting for a fault at a reset are judged now
       foreach (waiting[i]) fail(waiting[i].text);
       waiting.delete();
@@ -482,7 +499,7 @@ module bya_close_checker
         apb_write(paddr_i, pwdata_i);
       end
       check_cfg_change();
-      active_q = cfg_i;
+      active_q   = cfg_i;
 
       // A fault event shows as a restore or safe state within the lookahead
       fault_sign = (pri_restore_i.active && !restore_q) || (safe_state_i && !safe_q);
@@ -503,7 +520,8 @@ module bya_close_checker
       // fault aborts the apply, which cannot finish before an epoch after the
       // restore is confirmed, so it parks again only after that epoch closed.
       if (apply_wait && !apply_parked && !apply_blocked && epoch_count == 0 && !mid_instruction &&
-          pri_core_in_i.halt) apply_parked = 1'b1;
+          pri_core_in_i.halt)
+        apply_parked = 1'b1;
       if (apply_parked && halt_q && !pri_core_in_i.halt && !pri_restore_i.active) begin
         apply_wait   = 1'b0;
         apply_parked = 1'b0;
@@ -526,8 +544,9 @@ module bya_close_checker
         request_issued = 1'b0;
         request_idx    = pri_idx;
       end
-      if (request_open && !request_write && arvalid_i && arready_i && !arprot_i[2] &&
-          device_class(araddr_i)) begin
+      if (request_open && !request_write && arvalid_i && arready_i && !arprot_i[2] && device_class(
+              araddr_i
+          )) begin
         request_issued = 1'b1;
         log_device_read(request_idx);
       end
@@ -535,7 +554,8 @@ module bya_close_checker
       // Checker progress
       if (chk_commit_i.valid && chk_commit_i.last) begin
         chk_idx++;
-        foreach (epochs[i]) if (epochs[i].checker_cycle < 0 && chk_idx >= epochs[i].end_idx) begin
+        foreach (epochs[i])
+        if (epochs[i].checker_cycle < 0 && chk_idx >= epochs[i].end_idx) begin
           epochs[i].checker_cycle = longint'(cycle_i);
         end
       end
@@ -549,7 +569,8 @@ module bya_close_checker
           epoch_count++;
           if (pri_commit_i.mem_valid && pri_commit_i.mem_write && !pri_commit_i.trap) begin
             epoch_stores++;
-            foreach (slots[i]) if (!slots[i].committed) begin
+            foreach (slots[i])
+            if (!slots[i].committed) begin
               slots[i].committed = 1'b1;
               slots[i].idx       = pri_idx;
               break;
@@ -563,7 +584,9 @@ module bya_close_checker
             else log_entries[$].sure = 1'b1;
           end
           after_wfi = pri_commit_i.wfi;
-          if (pri_commit_i.trap && pri_commit_i.interrupt && !entry_at(pri_idx, ENTRY_INTERRUPT)) begin
+          if (pri_commit_i.trap && pri_commit_i.interrupt && !entry_at(
+                  pri_idx, ENTRY_INTERRUPT
+              )) begin
             log_entries.push_back('{pri_idx, ENTRY_INTERRUPT, 1'b1});
           end
           if (pri_commit_i.wfi && !entry_at(pri_idx, ENTRY_WFI)) begin
@@ -586,8 +609,12 @@ module bya_close_checker
         log_due = 1'b0;
       end
       if (log_due && !close_i.valid && cycle_i > log_due_cycle + LEVEL_SLACK && !log_overrun_reported) begin
-        fail($sformatf("epoch of %0d instructions ran past the log's high water (at least %0d entries since cycle %0d)",
-                       epoch_count, log_fewest, log_due_cycle));
+        fail($sformatf(
+             "epoch of %0d instructions ran past the log's high water (at least %0d entries since cycle %0d)",
+             epoch_count,
+             log_fewest,
+             log_due_cycle
+             ));
         log_overruns++;
         log_overrun_reported = 1'b1;
       end
@@ -599,8 +626,15 @@ module bya_close_checker
         if (!close_i.valid) begin
           for (int i = 0; i <= int'(TRIG_INTERRUPT); i++) begin
             if (due[i] && i != int'(TRIG_AGE)) begin
-              fail($sformatf("epoch of %0d instructions ran past its %s trigger at instruction %0d (pc 0x%08x)",
-                             epoch_count, trigger_name(trigger_e'(i)), pri_idx - 1, pri_commit_i.pc));
+              fail($sformatf(
+                   "epoch of %0d instructions ran past its %s trigger at instruction %0d (pc 0x%08x)",
+                   epoch_count,
+                   trigger_name(
+                       trigger_e'(i)
+                   ),
+                   pri_idx - 1,
+                   pri_commit_i.pc
+                   ));
             end
           end
         end
@@ -609,8 +643,11 @@ module bya_close_checker
       // The age trigger closes at the last instruction in the cycle it is due
       if (due[TRIG_AGE] && !mid_instruction && !close_i.valid && !pri_restore_i.active &&
           !age_reported) begin
-        fail($sformatf("epoch of %0d instructions ran past its age trigger (first commit at cycle %0d)",
-                       epoch_count, epoch_first_cycle));
+        fail($sformatf(
+             "epoch of %0d instructions ran past its age trigger (first commit at cycle %0d)",
+             epoch_count,
+             epoch_first_cycle
+             ));
         age_overrun++;
         age_reported = 1'b1;
       end
@@ -651,11 +688,12 @@ module bya_close_checker
     string text;
     text = "";
     for (int i = 0; i < int'(TRIG_KINDS); i++) begin
-      if (closes_by[i] != 0) text = {text, $sformatf(", %s %0d", trigger_name(trigger_e'(i)),
-                                                      closes_by[i])};
+      if (closes_by[i] != 0)
+        text = {text, $sformatf(", %s %0d", trigger_name(trigger_e'(i)), closes_by[i])};
     end
-    $display("close: %0d closes%s; %0d mandatory closes checked, %0d age overruns, %0d log high-water overruns, %0d closes allowed only by the confirm window of the log; errors %0d",
-             closes, text, mandatory_checked, age_overrun, log_overruns, log_window_closes, error_count);
+    $display(
+        "close: %0d closes%s; %0d mandatory closes checked, %0d age overruns, %0d log high-water overruns, %0d closes allowed only by the confirm window of the log; errors %0d",
+        closes, text, mandatory_checked, age_overrun, log_overruns, log_window_closes, error_count);
   endfunction
 
 endmodule

@@ -21,105 +21,105 @@ module bya_core_model
   // Constants
   // ==========================================================================
   localparam int unsigned FETCH_DEPTH = 4;
-  localparam int unsigned NONE        = 32'hFFFF_FFFF;
+  localparam int unsigned NONE = 32'hFFFF_FFFF;
 
   // ==========================================================================
   // Test controls and results
   // ==========================================================================
-  int          error_count         = 0;
-  bit          expect_access_fault = 1'b0;
-  bit          check_device_loads  = 1'b1;
-  bit          check_restore       = 1'b1;
-  bit          expect_errors       = 1'b0;
-  logic [31:0] device_base         = DEV_BASE_RESET;
-  logic [31:0] device_mask         = DEV_MASK_RESET;
-  logic [31:0] actuator_base       = ACT_BASE_RESET;
-  logic [31:0] actuator_mask       = ACT_MASK_RESET;
+  int                                 error_count = 0;
+  bit                                 expect_access_fault = 1'b0;
+  bit                                 check_device_loads = 1'b1;
+  bit                                 check_restore = 1'b1;
+  bit                                 expect_errors = 1'b0;
+  logic             [           31:0] device_base = DEV_BASE_RESET;
+  logic             [           31:0] device_mask = DEV_MASK_RESET;
+  logic             [           31:0] actuator_base = ACT_BASE_RESET;
+  logic             [           31:0] actuator_mask = ACT_MASK_RESET;
 
-  int unsigned total_commits;
-  int unsigned stray_count;
-  int unsigned restore_count;
+  int unsigned                        total_commits;
+  int unsigned                        stray_count;
+  int unsigned                        restore_count;
 
   // ==========================================================================
   // Trace storage (written by load_trace only)
   // ==========================================================================
-  record_t                trace          [$];
-  logic [IMAGE_IDX_W-1:0] write_index    [$];
-  logic [XLEN-1:0]        write_value    [$];
-  logic [XLEN-1:0]        write_old      [$];
-  int unsigned            trace_size = 0;
+  record_t                            trace                          [          $];
+  logic             [IMAGE_IDX_W-1:0] write_index                    [          $];
+  logic             [       XLEN-1:0] write_value                    [          $];
+  logic             [       XLEN-1:0] write_old                      [          $];
+  int unsigned                        trace_size = 0;
 
   // ==========================================================================
   // Fault requests (written by the corrupt tasks)
   // ==========================================================================
-  int unsigned            register_request = 0;
-  int unsigned            register_at;
-  logic [IMAGE_IDX_W-1:0] register_index;
-  logic [XLEN-1:0]        register_mask;
-  int unsigned            commit_request = 0;
-  int unsigned            commit_at;
-  logic [XLEN-1:0]        commit_mask;
-  int unsigned            load_request = 0;
-  int unsigned            load_at;
-  logic [XLEN-1:0]        load_mask;
-  int unsigned            data_req_request = 0;
-  int unsigned            data_req_at;
-  logic [ADDR_W-1:0]      data_req_mask;
-  logic [SIZE_W-1:0]      data_req_size_mask;
-  int unsigned            fetch_req_request = 0;
-  int unsigned            fetch_req_at;
-  logic [ADDR_W-1:0]      fetch_req_mask;
+  int unsigned                        register_request = 0;
+  int unsigned                        register_at;
+  logic             [IMAGE_IDX_W-1:0] register_index;
+  logic             [       XLEN-1:0] register_mask;
+  int unsigned                        commit_request = 0;
+  int unsigned                        commit_at;
+  logic             [       XLEN-1:0] commit_mask;
+  int unsigned                        load_request = 0;
+  int unsigned                        load_at;
+  logic             [       XLEN-1:0] load_mask;
+  int unsigned                        data_req_request = 0;
+  int unsigned                        data_req_at;
+  logic             [     ADDR_W-1:0] data_req_mask;
+  logic             [     SIZE_W-1:0] data_req_size_mask;
+  int unsigned                        fetch_req_request = 0;
+  int unsigned                        fetch_req_at;
+  logic             [     ADDR_W-1:0] fetch_req_mask;
 
   // ==========================================================================
   // Model state (written by the clocked process only)
   // ==========================================================================
-  bya_commit_beat_t commit_q;
-  bya_fetch_req_t   fetch_q;
-  bya_data_req_t    data_q;
-  bya_commit_beat_t commit_d;
-  bya_fetch_req_t   fetch_d;
-  bya_data_req_t    data_d;
+  bya_commit_beat_t                   commit_q;
+  bya_fetch_req_t                     fetch_q;
+  bya_data_req_t                      data_q;
+  bya_commit_beat_t                   commit_d;
+  bya_fetch_req_t                     fetch_d;
+  bya_data_req_t                      data_d;
 
-  int unsigned      position;
-  bit               started;
-  bit               frozen;
-  bit               fault_trap;
-  bya_commit_beat_t beats          [$];
-  int unsigned      beat_number;
-  logic [XLEN-1:0]  taint_update   [IMAGE_WORDS];
-  bit               taint_touched  [IMAGE_WORDS];
+  int unsigned                        position;
+  bit                                 started;
+  bit                                 frozen;
+  bit                                 fault_trap;
+  bya_commit_beat_t                   beats                          [          $];
+  int unsigned                        beat_number;
+  logic             [       XLEN-1:0] taint_update                   [IMAGE_WORDS];
+  bit                                 taint_touched                  [IMAGE_WORDS];
 
-  int unsigned      fetch_next;
-  int unsigned      fetch_target;
-  int unsigned      fetch_queue    [$];
-  bit               fetch_error    [$];
-  logic [XLEN-1:0]  fetch_word     [$];
-  int unsigned      fetch_received;
+  int unsigned                        fetch_next;
+  int unsigned                        fetch_target;
+  int unsigned                        fetch_queue                    [          $];
+  bit                                 fetch_error                    [          $];
+  logic             [       XLEN-1:0] fetch_word                     [          $];
+  int unsigned                        fetch_received;
 
-  bit               data_outstanding;
-  bit               data_done;
-  bit               data_error;
-  logic [DATA_W-1:0] data_word;
-  logic [ADDR_W-1:0] data_addr;
+  bit                                 data_outstanding;
+  bit                                 data_done;
+  bit                                 data_error;
+  logic             [     DATA_W-1:0] data_word;
+  logic             [     ADDR_W-1:0] data_addr;
 
-  bit               irq_seen;
-  bit               stray_pending;
-  bit               quiet_after_restore;
+  bit                                 irq_seen;
+  bit                                 stray_pending;
+  bit                                 quiet_after_restore;
 
-  logic [XLEN-1:0]  image          [IMAGE_WORDS];
-  logic [XLEN-1:0]  taint          [IMAGE_WORDS];
+  logic             [       XLEN-1:0] image                          [IMAGE_WORDS];
+  logic             [       XLEN-1:0] taint                          [IMAGE_WORDS];
 
-  bit               restore_active_q;
-  bit               restore_done;
-  logic [XLEN-1:0]  restore_image  [IMAGE_WORDS];
-  bit               restore_written[IMAGE_WORDS];
+  bit                                 restore_active_q;
+  bit                                 restore_done;
+  logic             [       XLEN-1:0] restore_image                  [IMAGE_WORDS];
+  bit                                 restore_written                [IMAGE_WORDS];
 
-  int unsigned      register_served = 0;
-  int unsigned      commit_served   = 0;
-  int unsigned      load_served     = 0;
-  int unsigned      data_req_served = 0;
-  int unsigned      fetch_req_served = 0;
-  int unsigned      wrong_fetch_words = 0;
+  int unsigned                        register_served = 0;
+  int unsigned                        commit_served = 0;
+  int unsigned                        load_served = 0;
+  int unsigned                        data_req_served = 0;
+  int unsigned                        fetch_req_served = 0;
+  int unsigned                        wrong_fetch_words = 0;
 
   // ==========================================================================
   // Outputs
@@ -241,7 +241,8 @@ module bya_core_model
   endfunction
 
   function automatic bit device_class(logic [ADDR_W-1:0] addr);
-    return in_region(addr, device_base, device_mask) || in_region(addr, actuator_base, actuator_mask);
+    return in_region(addr, device_base, device_mask) ||
+        in_region(addr, actuator_base, actuator_mask);
   endfunction
 
   function automatic logic [XLEN-1:0] source_taint(record_t record);
@@ -257,10 +258,10 @@ module bya_core_model
   // Pipeline flush and reset
   // ==========================================================================
   function automatic void flush_pipeline();
-    started          = 1'b0;
-    fault_trap       = 1'b0;
+    started    = 1'b0;
+    fault_trap = 1'b0;
     beats.delete();
-    beat_number      = 0;
+    beat_number = 0;
     fetch_queue.delete();
     fetch_error.delete();
     fetch_word.delete();
@@ -275,16 +276,16 @@ module bya_core_model
   endfunction
 
   function automatic void reset_state();
-    position         = 0;
-    frozen           = 1'b0;
-    stray_pending    = 1'b0;
+    position            = 0;
+    frozen              = 1'b0;
+    stray_pending       = 1'b0;
     quiet_after_restore = 1'b0;
-    restore_active_q = 1'b0;
-    restore_done     = 1'b0;
-    total_commits    = 0;
-    stray_count      = 0;
-    restore_count    = 0;
-    fault_window     = 1'b0;
+    restore_active_q    = 1'b0;
+    restore_done        = 1'b0;
+    total_commits       = 0;
+    stray_count         = 0;
+    restore_count       = 0;
+    fault_window        = 1'b0;
     reset_image(image);
     foreach (taint[index]) taint[index] = '0;
     foreach (restore_written[index]) restore_written[index] = 1'b0;
@@ -347,9 +348,9 @@ module bya_core_model
   // Trap entry that the trace does not hold, after an access fault
   function automatic void start_fault_trap(logic [XLEN-1:0] cause, logic [XLEN-1:0] value);
     bya_commit_beat_t beat;
-    logic [XLEN-1:0]  status;
-    logic [XLEN-1:0]  handler;
-    logic [XLEN-1:0]  pc;
+    logic [XLEN-1:0] status;
+    logic [XLEN-1:0] handler;
+    logic [XLEN-1:0] pc;
     pc      = pc_at(position);
     status  = image[IMG_MSTATUS] ^ taint[IMG_MSTATUS];
     status  = (status & ~32'h0000_1888) | {24'd0, status[3], 7'd0} | 32'h0000_1800;
@@ -377,20 +378,20 @@ module bya_core_model
   endfunction
 
   function automatic void start_instruction();
-    record_t           record;
-    bya_commit_beat_t  beat;
-    logic [XLEN-1:0]   result_taint;
-    logic [XLEN-1:0]   value;
-    logic [XLEN-1:0]   actual;
-    logic [XLEN-1:0]   store_raw;
-    logic [ADDR_W-1:0] addr;
-    logic [DATA_W-1:0] word;
-    logic [DATA_W-1:0] lanes;
-    logic [XLEN-1:0]   next_pc;
-    logic [IMAGE_IDX_W-1:0] index;
-    logic [XLEN-1:0]   word_taint;
-    int                last_register;
-    bit                check;
+    record_t                            record;
+    bya_commit_beat_t                   beat;
+    logic             [       XLEN-1:0] result_taint;
+    logic             [       XLEN-1:0] value;
+    logic             [       XLEN-1:0] actual;
+    logic             [       XLEN-1:0] store_raw;
+    logic             [     ADDR_W-1:0] addr;
+    logic             [     DATA_W-1:0] word;
+    logic             [     DATA_W-1:0] lanes;
+    logic             [       XLEN-1:0] next_pc;
+    logic             [IMAGE_IDX_W-1:0] index;
+    logic             [       XLEN-1:0] word_taint;
+    int                                 last_register;
+    bit                                 check;
 
     record       = trace[position];
     result_taint = source_taint(record);
@@ -412,8 +413,12 @@ module bya_core_model
       addr = data_addr;
       if (data_error) begin
         if (!expect_access_fault) begin
-          report_error($sformatf("access fault on %s of 0x%08h at pc 0x%08h",
-                                 record.mem_write ? "store" : "load", addr, record.pc));
+          report_error($sformatf(
+                       "access fault on %s of 0x%08h at pc 0x%08h",
+                       record.mem_write ? "store" : "load",
+                       addr,
+                       record.pc
+                       ));
         end
         start_fault_trap(record.mem_write ? MCAUSE_STORE_FAULT : MCAUSE_LOAD_FAULT, addr);
         return;
@@ -421,19 +426,24 @@ module bya_core_model
       if (!record.mem_write) begin
         word = data_word;
         if (load_request != load_served && load_at == position) begin
-          word        = word ^ load_mask;
-          load_served = load_request;
+          word         = word ^ load_mask;
+          load_served  = load_request;
           fault_window = 1'b1;
         end
-        lanes  = strobe_bits(lane_strobe(addr, record.mem_size));
-        check  = addr == record.mem_addr && !fault_window
-              && (check_device_loads || !device_class(addr));
+        lanes = strobe_bits(lane_strobe(addr, record.mem_size));
+        check = addr == record.mem_addr && !fault_window &&
+            (check_device_loads || !device_class(addr));
         if (check && $isunknown(word & lanes)) begin
-          report_error($sformatf("unknown load data 0x%08h from 0x%08h at pc 0x%08h",
-                                 word, addr, record.pc));
+          report_error($sformatf(
+                       "unknown load data 0x%08h from 0x%08h at pc 0x%08h", word, addr, record.pc));
         end else if (check && (word & lanes) !== (record.mem_data & lanes)) begin
-          report_error($sformatf("load data 0x%08h from 0x%08h at pc 0x%08h, trace 0x%08h",
-                                 word & lanes, addr, record.pc, record.mem_data & lanes));
+          report_error($sformatf(
+                       "load data 0x%08h from 0x%08h at pc 0x%08h, trace 0x%08h",
+                       word & lanes,
+                       addr,
+                       record.pc,
+                       record.mem_data & lanes
+                       ));
         end
         actual       = load_value(record.insn, addr, word);
         result_taint = actual ^ load_value(record.insn, record.mem_addr, record.mem_data);
@@ -457,8 +467,11 @@ module bya_core_model
     if (record.kind inside {KIND_PLAIN, KIND_LOAD}) result_taint = result_taint ^ word_taint;
 
     // One beat per image write
-    for (int unsigned write = record.write_first;
-         write < record.write_first + record.write_count; write++) begin
+    for (
+        int unsigned write = record.write_first;
+        write < record.write_first + record.write_count;
+        write++
+    ) begin
       index = write_index[write];
       value = write_value[write];
       beat  = blank_beat(record.pc, next_pc);
@@ -498,7 +511,7 @@ module bya_core_model
       if (record.mem_write) begin
         store_raw      = (record.mem_data >> (8 * record.mem_addr[1:0]))
                        ^ taint[record.source_b] ^ word_taint;
-        store_raw      = store_raw & size_mask(record.mem_size);
+        store_raw = store_raw & size_mask(record.mem_size);
         beat.mem_wdata = store_raw << (8 * addr[1:0]);
         beat.mem_wstrb = lane_strobe(addr, record.mem_size);
       end
@@ -517,7 +530,7 @@ module bya_core_model
         beats[beats.size()-1].rd_value = beats[beats.size()-1].rd_value ^ commit_mask;
       end
       commit_served = commit_request;
-      fault_window = 1'b1;
+      fault_window  = 1'b1;
     end
 
     started     = 1'b1;
@@ -536,8 +549,11 @@ module bya_core_model
       return;
     end
     record = trace[position];
-    for (int unsigned write = record.write_first;
-         write < record.write_first + record.write_count; write++) begin
+    for (
+        int unsigned write = record.write_first;
+        write < record.write_first + record.write_count;
+        write++
+    ) begin
       image[write_index[write]] = write_value[write];
     end
     foreach (taint_touched[index]) begin
@@ -565,8 +581,8 @@ module bya_core_model
     if (record.trap || after_wfi()) return irq_seen;
     if (fetch_queue.size() == 0 || fetch_received == 0) return 1'b0;
     if (fetch_queue[0] != position) begin
-      report_error($sformatf("fetch queue holds record %0d at record %0d", fetch_queue[0],
-                             position));
+      report_error($sformatf("fetch queue holds record %0d at record %0d", fetch_queue[0], position
+                   ));
       return 1'b0;
     end
     if (fetch_error[0]) return 1'b1;
@@ -577,9 +593,17 @@ module bya_core_model
   // Clocked behaviour
   // ==========================================================================
   function automatic void check_inputs();
-    if ($isunknown({core_in_i.halt, core_in_i.irq, core_in_i.fetch_ready,
-                    core_in_i.fetch_rsp_valid, core_in_i.data_ready,
-                    core_in_i.data_rsp_valid, restore_i.active})) begin
+    if ($isunknown(
+            {
+              core_in_i.halt,
+              core_in_i.irq,
+              core_in_i.fetch_ready,
+              core_in_i.fetch_rsp_valid,
+              core_in_i.data_ready,
+              core_in_i.data_rsp_valid,
+              restore_i.active
+            }
+        )) begin
       report_error("unknown control input");
     end
     if (core_in_i.fetch_rsp_valid && $isunknown(core_in_i.fetch_rsp_err)) begin
@@ -672,12 +696,17 @@ module bya_core_model
           if (!expect_access_fault) begin
             report_error($sformatf("fetch access fault at 0x%08h", trace[index].pc));
           end
-        end else if (core_in_i.fetch_rsp_data !== trace[index].insn && fault_window &&
-                     !$isunknown(core_in_i.fetch_rsp_data)) begin
+        end else if (core_in_i.fetch_rsp_data !== trace[index].insn && fault_window && !$isunknown(
+                core_in_i.fetch_rsp_data
+            )) begin
           wrong_fetch_words++;
         end else if (core_in_i.fetch_rsp_data !== trace[index].insn) begin
-          report_error($sformatf("fetch of 0x%08h returned 0x%08h, trace 0x%08h",
-                                 trace[index].pc, core_in_i.fetch_rsp_data, trace[index].insn));
+          report_error($sformatf(
+                       "fetch of 0x%08h returned 0x%08h, trace 0x%08h",
+                       trace[index].pc,
+                       core_in_i.fetch_rsp_data,
+                       trace[index].insn
+                       ));
         end
         fetch_word[fetch_received] = core_in_i.fetch_rsp_data;
         fetch_received++;
@@ -730,7 +759,7 @@ module bya_core_model
     if (!started && register_request != register_served && register_at == position) begin
       taint[register_index] = taint[register_index] ^ register_mask;
       register_served       = register_request;
-      fault_window = 1'b1;
+      fault_window          = 1'b1;
     end
 
     // Interrupt at a trap boundary or wake-up after WFI

@@ -17,28 +17,28 @@ package bya_core_model_pkg;
   // ==========================================================================
   // Encodings and records
   // ==========================================================================
-  localparam logic [6:0] OPCODE_LOAD     = 7'h03;
-  localparam logic [6:0] OPCODE_LOAD_FP  = 7'h07;
-  localparam logic [6:0] OPCODE_OP_IMM   = 7'h13;
-  localparam logic [6:0] OPCODE_AUIPC    = 7'h17;
-  localparam logic [6:0] OPCODE_STORE    = 7'h23;
+  localparam logic [6:0] OPCODE_LOAD = 7'h03;
+  localparam logic [6:0] OPCODE_LOAD_FP = 7'h07;
+  localparam logic [6:0] OPCODE_OP_IMM = 7'h13;
+  localparam logic [6:0] OPCODE_AUIPC = 7'h17;
+  localparam logic [6:0] OPCODE_STORE = 7'h23;
   localparam logic [6:0] OPCODE_STORE_FP = 7'h27;
-  localparam logic [6:0] OPCODE_OP       = 7'h33;
-  localparam logic [6:0] OPCODE_LUI      = 7'h37;
-  localparam logic [6:0] OPCODE_MADD     = 7'h43;
-  localparam logic [6:0] OPCODE_MSUB     = 7'h47;
-  localparam logic [6:0] OPCODE_NMSUB    = 7'h4B;
-  localparam logic [6:0] OPCODE_NMADD    = 7'h4F;
-  localparam logic [6:0] OPCODE_OP_FP    = 7'h53;
-  localparam logic [6:0] OPCODE_BRANCH   = 7'h63;
-  localparam logic [6:0] OPCODE_JALR     = 7'h67;
-  localparam logic [6:0] OPCODE_JAL      = 7'h6F;
-  localparam logic [6:0] OPCODE_SYSTEM   = 7'h73;
+  localparam logic [6:0] OPCODE_OP = 7'h33;
+  localparam logic [6:0] OPCODE_LUI = 7'h37;
+  localparam logic [6:0] OPCODE_MADD = 7'h43;
+  localparam logic [6:0] OPCODE_MSUB = 7'h47;
+  localparam logic [6:0] OPCODE_NMSUB = 7'h4B;
+  localparam logic [6:0] OPCODE_NMADD = 7'h4F;
+  localparam logic [6:0] OPCODE_OP_FP = 7'h53;
+  localparam logic [6:0] OPCODE_BRANCH = 7'h63;
+  localparam logic [6:0] OPCODE_JALR = 7'h67;
+  localparam logic [6:0] OPCODE_JAL = 7'h6F;
+  localparam logic [6:0] OPCODE_SYSTEM = 7'h73;
 
   localparam logic [31:0] MRET_WORD = 32'h3020_0073;
 
   localparam logic [31:0] MCAUSE_FETCH_FAULT = 32'd1;
-  localparam logic [31:0] MCAUSE_LOAD_FAULT  = 32'd5;
+  localparam logic [31:0] MCAUSE_LOAD_FAULT = 32'd5;
   localparam logic [31:0] MCAUSE_STORE_FAULT = 32'd7;
 
   typedef enum logic [2:0] {
@@ -176,7 +176,7 @@ package bya_core_model_pkg;
           record.csr      = csr_image_index(record.insn[31:20]);
         end
       end
-      default: ;
+      default:                              ;
     endcase
     return record;
   endfunction
@@ -278,23 +278,22 @@ package bya_core_model_pkg;
   // Trace files
   // ==========================================================================
   // Reads a trace file, with the old value of every image write for rewinding
-  function automatic void read_trace(string path, ref record_t trace[$],
-                                     ref logic [IMAGE_IDX_W-1:0] write_index[$],
-                                     ref logic [XLEN-1:0] write_value[$],
-                                     ref logic [XLEN-1:0] write_old[$]);
-    int              fd;
-    int              line_number;
-    int              fields;
-    int              end_count;
-    string           line;
-    record_t         record;
-    bit              open_record;
-    logic [XLEN-1:0] walk [IMAGE_WORDS];
-    logic [31:0]     a;
-    logic [31:0]     b;
-    logic [31:0]     c;
-    logic [31:0]     d;
-    logic [31:0]     e;
+  function automatic void read_trace(
+      string path, ref record_t trace[$], ref logic [IMAGE_IDX_W-1:0] write_index[$],
+      ref logic [XLEN-1:0] write_value[$], ref logic [XLEN-1:0] write_old[$]);
+    int                 fd;
+    int                 line_number;
+    int                 fields;
+    int                 end_count;
+    string              line;
+    record_t            record;
+    bit                 open_record;
+    logic    [XLEN-1:0] walk        [IMAGE_WORDS];
+    logic    [    31:0] a;
+    logic    [    31:0] b;
+    logic    [    31:0] c;
+    logic    [    31:0] d;
+    logic    [    31:0] e;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "%m: cannot open trace %s", path);
@@ -308,7 +307,9 @@ package bya_core_model_pkg;
     open_record = 1'b0;
     record      = '0;
 
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       if ($fgets(line, fd) == 0) break;
       line_number++;
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
@@ -392,22 +393,19 @@ package bya_core_model_pkg;
 
   // Trace position whose architectural state equals the restored image,
   // searched backward from the current position and then forward, or -1
-  function automatic int find_position(ref record_t trace[$],
-                                       ref logic [IMAGE_IDX_W-1:0] write_index[$],
-                                       ref logic [XLEN-1:0] write_value[$],
-                                       ref logic [XLEN-1:0] write_old[$],
-                                       input logic [XLEN-1:0] image[IMAGE_WORDS],
-                                       input logic [XLEN-1:0] restore_image[IMAGE_WORDS],
-                                       input int unsigned position,
-                                       output logic [XLEN-1:0] work[IMAGE_WORDS]);
-    int unsigned     mismatches;
-    int unsigned     index;
-    int              write;
-    bit              found;
-    logic [IMAGE_IDX_W-1:0] word;
+  function automatic int find_position(
+      ref record_t trace[$], ref logic [IMAGE_IDX_W-1:0] write_index[$],
+      ref logic [XLEN-1:0] write_value[$], ref logic [XLEN-1:0] write_old[$],
+      input logic [XLEN-1:0] image[IMAGE_WORDS], input logic [XLEN-1:0] restore_image[IMAGE_WORDS],
+      input int unsigned position, output logic [XLEN-1:0] work[IMAGE_WORDS]);
+    int unsigned                   mismatches;
+    int unsigned                   index;
+    int                            write;
+    bit                            found;
+    logic        [IMAGE_IDX_W-1:0] word;
 
     found = 1'b0;
-    work  = image;
+    work = image;
     mismatches = 0;
     for (int unsigned word_index = 1; word_index < IMAGE_WORDS; word_index++) begin
       if (work[word_index] !== restore_image[word_index]) mismatches++;
@@ -420,8 +418,11 @@ package bya_core_model_pkg;
       end
       if (index == 0) break;
       index--;
-      for (write = int'(trace[index].write_first + trace[index].write_count) - 1;
-           write >= int'(trace[index].write_first); write--) begin
+      for (
+          write = int'(trace[index].write_first + trace[index].write_count) - 1;
+          write >= int'(trace[index].write_first);
+          write--
+      ) begin
         word = write_index[write];
         if (work[word] !== restore_image[word]) mismatches--;
         work[word] = write_old[write];
@@ -437,8 +438,11 @@ package bya_core_model_pkg;
       end
       index = position;
       while (index < trace.size()) begin
-        for (write = int'(trace[index].write_first);
-             write < int'(trace[index].write_first + trace[index].write_count); write++) begin
+        for (
+            write = int'(trace[index].write_first);
+            write < int'(trace[index].write_first + trace[index].write_count);
+            write++
+        ) begin
           word = write_index[write];
           if (work[word] !== restore_image[word]) mismatches--;
           work[word] = write_value[write];

@@ -9,23 +9,23 @@ module bya_core_model_smoke;
   // Settings
   // ==========================================================================
   localparam int unsigned CYCLE_LIMIT = 400_000;
-  localparam int unsigned DELAY       = 8;
+  localparam int unsigned DELAY = 8;
 
-  string       test_name;
-  string       program_name;
-  bit          expect_model_errors;
-  int unsigned seed;
-  int unsigned halt_percent;
-  int unsigned snapshot_at;
-  int unsigned restore_at;
-  int unsigned corrupt_at;
-  int unsigned corrupt_index;
-  string       corrupt_kind;
-  int unsigned inject_fetch;
-  int unsigned inject_load;
-  int unsigned inject_stray;
-  int unsigned inject_error;
-  bit          restore_bad;
+  string            test_name;
+  string            program_name;
+  bit               expect_model_errors;
+  int unsigned      seed;
+  int unsigned      halt_percent;
+  int unsigned      snapshot_at;
+  int unsigned      restore_at;
+  int unsigned      corrupt_at;
+  int unsigned      corrupt_index;
+  string            corrupt_kind;
+  int unsigned      inject_fetch;
+  int unsigned      inject_load;
+  int unsigned      inject_stray;
+  int unsigned      inject_error;
+  bit               restore_bad;
 
   // ==========================================================================
   // Clock, reset and models
@@ -34,7 +34,7 @@ module bya_core_model_smoke;
   logic             rst_n;
   bya_core_in_t     pri_in_q;
   bya_core_in_t     chk_in;
-  bya_core_in_t     stagger_q [DELAY];
+  bya_core_in_t     stagger_q           [DELAY];
   bya_restore_t     restore_q;
   bya_commit_beat_t pri_commit;
   bya_commit_beat_t chk_commit;
@@ -75,21 +75,23 @@ module bya_core_model_smoke;
   // ==========================================================================
   // Memory
   // ==========================================================================
-  logic [31:0] memory      [logic [29:0]];
-  logic [31:0] undo_addr   [$];
-  logic [31:0] undo_word   [$];
-  int unsigned sensor_reads[logic [31:0]];
-  int unsigned actuator_writes;
+  logic        [31:0] memory          [logic [29:0]];
+  logic        [31:0] undo_addr       [$];
+  logic        [31:0] undo_word       [$];
+  int unsigned        sensor_reads    [logic [31:0]];
+  int unsigned        actuator_writes;
 
   function automatic void load_image(string path);
-    int          fd;
-    string       line;
-    logic [31:0] value;
-    logic [31:0] addr;
+    int           fd;
+    string        line;
+    logic  [31:0] value;
+    logic  [31:0] addr;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     addr = '0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
       if (line[0] == "@") begin
         void'($sscanf(line.substr(1, line.len() - 1), "%h", value));
@@ -109,16 +111,16 @@ module bya_core_model_smoke;
   // ==========================================================================
   // Checks
   // ==========================================================================
-  logic [31:0]      golden        [IMAGE_WORDS];
-  logic [31:0]      snapshot      [IMAGE_WORDS];
-  bit               snapshot_taken;
-  int unsigned      commits;
-  int unsigned      expected_beat;
-  int unsigned      beat_mismatches;
-  int unsigned      lockstep_mismatches;
-  bya_commit_beat_t primary_beats [$];
-  int unsigned      primary_cycles[$];
-  int unsigned      errors;
+  logic             [31:0] golden              [IMAGE_WORDS];
+  logic             [31:0] snapshot            [IMAGE_WORDS];
+  bit                      snapshot_taken;
+  int unsigned             commits;
+  int unsigned             expected_beat;
+  int unsigned             beat_mismatches;
+  int unsigned             lockstep_mismatches;
+  bya_commit_beat_t        primary_beats       [          $];
+  int unsigned             primary_cycles      [          $];
+  int unsigned             errors;
 
   function automatic void check(bit condition, string message);
     if (!condition) begin
@@ -141,7 +143,8 @@ module bya_core_model_smoke;
     if (beat.next_pc !== u_primary.trace[position].next_pc) return 1'b0;
     if (beat.last !== (expected_beat + 1 >= count)) return 1'b0;
     if (count != 0) begin
-      if (!beat.rd_valid || beat.rd_index !== u_primary.write_index[first+expected_beat]) return 1'b0;
+      if (!beat.rd_valid || beat.rd_index !== u_primary.write_index[first+expected_beat])
+        return 1'b0;
       if (beat.rd_value !== u_primary.write_value[first+expected_beat]) return 1'b0;
     end
     if (beat.last && beat.mem_valid && beat.mem_write) begin
@@ -154,9 +157,9 @@ module bya_core_model_smoke;
   // ==========================================================================
   // Port rules seen from outside
   // ==========================================================================
-  bya_fetch_req_t   fetch_waiting;
-  bya_data_req_t    data_waiting;
-  bit               beats_open;
+  bya_fetch_req_t fetch_waiting;
+  bya_data_req_t  data_waiting;
+  bit             beats_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,21 +195,21 @@ module bya_core_model_smoke;
   // ==========================================================================
   // Stimulus
   // ==========================================================================
-  logic [31:0]   fetch_pending[$];
-  int unsigned   fetch_delay  [$];
-  int unsigned   fetch_count;
-  int unsigned   load_count;
-  bit            data_busy;
-  int unsigned   data_delay;
-  bya_data_req_t data_held;
-  int unsigned   irq_delay;
-  int unsigned   restore_step;
-  bit            restore_running;
-  int unsigned   cycle;
+  logic          [31:0] fetch_pending   [$];
+  int unsigned          fetch_delay     [$];
+  int unsigned          fetch_count;
+  int unsigned          load_count;
+  bit                   data_busy;
+  int unsigned          data_delay;
+  bya_data_req_t        data_held;
+  int unsigned          irq_delay;
+  int unsigned          restore_step;
+  bit                   restore_running;
+  int unsigned          cycle;
 
   always @(posedge clk or negedge rst_n) begin
     bya_core_in_t next_in;
-    logic [31:0]  word;
+    logic [31:0] word;
     if (!rst_n) begin
       void'($urandom(seed));
       pri_in_q <= '0;
@@ -298,8 +301,8 @@ module bya_core_model_smoke;
           if (load_count == inject_load) next_in.data_rsp_data ^= 32'hFFFF_FFFF;
           if (load_count == inject_error) next_in.data_rsp_err = 1'b1;
           if (in_region(data_held.addr, DEV_BASE_RESET, DEV_MASK_RESET)) begin
-            sensor_reads[data_held.addr] = sensor_reads.exists(data_held.addr)
-                                         ? sensor_reads[data_held.addr] + 1 : 1;
+            sensor_reads[data_held.addr] = sensor_reads.exists(data_held.addr) ?
+                sensor_reads[data_held.addr] + 1 : 1;
           end
         end
       end
@@ -335,7 +338,7 @@ module bya_core_model_smoke;
           restore_q.value  <= snapshot[restore_step];
           restore_step++;
         end else begin
-          restore_q       <= '0;
+          restore_q <= '0;
           restore_running = 1'b0;
           restore_step    = IMAGE_WORDS + 1;
           golden          = snapshot;
@@ -518,32 +521,36 @@ module bya_core_model_smoke;
     while (!(u_primary.finished() && u_checker.finished()) && cycle < CYCLE_LIMIT) @(posedge clk);
     repeat (DELAY + 4) @(posedge clk);
 
-    check(u_primary.finished() && u_checker.finished(),
-          $sformatf("cycle watchdog: %0d and %0d of %0d records after %0d cycles",
-                    u_primary.retired(), u_checker.retired(), u_primary.trace_length(), cycle));
-    check(read_word(32'h8000_FFFC)>>16 == 32'h600D,
-          $sformatf("done word 0x%08h", read_word(32'h8000_FFFC)));
+    check(u_primary.finished() && u_checker.finished(), $sformatf(
+          "cycle watchdog: %0d and %0d of %0d records after %0d cycles",
+          u_primary.retired(),
+          u_checker.retired(),
+          u_primary.trace_length(),
+          cycle
+          ));
+    check(read_word(32'h8000_FFFC) >> 16 == 32'h600D, $sformatf(
+          "done word 0x%08h", read_word(32'h8000_FFFC)));
     if (inject_error != 0) begin
-      check(beat_mismatches == 4, $sformatf("%0d beats differ from the trace, not the four of the trap entry",
-                                            beat_mismatches));
+      check(beat_mismatches == 4, $sformatf(
+            "%0d beats differ from the trace, not the four of the trap entry", beat_mismatches));
     end else if (corrupt_at == 0) begin
       check(beat_mismatches == 0, $sformatf("%0d beats differ from the trace", beat_mismatches));
-      check(lockstep_mismatches == 0,
-            $sformatf("%0d checker beats differ from the primary", lockstep_mismatches));
+      check(lockstep_mismatches == 0, $sformatf(
+            "%0d checker beats differ from the primary", lockstep_mismatches));
     end else begin
       check(lockstep_mismatches != 0, "the corrupted register never reached a commit");
     end
     if (restore_at == 0) begin
       foreach (sensor_reads[addr]) begin
-        check(sensor_reads[addr] == 1, $sformatf("sensor 0x%08h read %0d times", addr,
-                                                 sensor_reads[addr]));
+        check(sensor_reads[addr] == 1, $sformatf(
+              "sensor 0x%08h read %0d times", addr, sensor_reads[addr]));
       end
     end
     $display("smoke %s: %0d records, %0d commits, %0d cycles, %0d restores, %0d actuator writes",
              program_name, u_primary.trace_length(), u_primary.total_commits, cycle,
              u_primary.restore_count, actuator_writes);
-    $display("smoke %s: %0d beats off the trace, %0d checker beats off the primary",
-             program_name, beat_mismatches, lockstep_mismatches);
+    $display("smoke %s: %0d beats off the trace, %0d checker beats off the primary", program_name,
+             beat_mismatches, lockstep_mismatches);
     if (expect_model_errors) begin
       if (u_primary.error_count != 0) $display("TEST PASSED: %s", test_name);
       else $display("TEST FAILED: %s (the model reported nothing)", test_name);

@@ -6,50 +6,50 @@ module bya_ref_model
   import bya_pkg::*;
   import bya_tb_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic [63:0]      cycle_i,
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [63:0] cycle_i,
 
     input bya_commit_beat_t pri_commit_i,
     input bya_commit_beat_t chk_commit_i,
     input bya_data_req_t    pri_data_req_i,
     input bya_core_in_t     pri_core_in_i,
 
-    input logic             awvalid_i,
-    input logic             awready_i,
-    input logic [31:0]      awaddr_i,
-    input logic             wvalid_i,
-    input logic             wready_i,
-    input logic [31:0]      wdata_i,
-    input logic [3:0]       wstrb_i,
-    input logic             arvalid_i,
-    input logic             arready_i,
-    input logic [31:0]      araddr_i,
-    input logic [2:0]       arprot_i,
-    input logic             rvalid_i,
-    input logic             rready_i,
-    input logic [31:0]      rdata_i,
-    input logic [1:0]       rresp_i
+    input logic        awvalid_i,
+    input logic        awready_i,
+    input logic [31:0] awaddr_i,
+    input logic        wvalid_i,
+    input logic        wready_i,
+    input logic [31:0] wdata_i,
+    input logic [ 3:0] wstrb_i,
+    input logic        arvalid_i,
+    input logic        arready_i,
+    input logic [31:0] araddr_i,
+    input logic [ 2:0] arprot_i,
+    input logic        rvalid_i,
+    input logic        rready_i,
+    input logic [31:0] rdata_i,
+    input logic [ 1:0] rresp_i
 );
 
   // ==========================================================================
   // Configuration seen by the model
   // ==========================================================================
-  logic [31:0] dev_base     = DEV_BASE_RESET;
-  logic [31:0] dev_mask     = DEV_MASK_RESET;
-  logic [31:0] act_base     = ACT_BASE_RESET;
-  logic [31:0] act_mask     = ACT_MASK_RESET;
-  int unsigned interval     = INTERVAL_RESET;
-  bit          verbose;
+  logic        [31:0] dev_base = DEV_BASE_RESET;
+  logic        [31:0] dev_mask = DEV_MASK_RESET;
+  logic        [31:0] act_base = ACT_BASE_RESET;
+  logic        [31:0] act_mask = ACT_MASK_RESET;
+  int unsigned        interval = INTERVAL_RESET;
+  bit                 verbose;
   localparam int unsigned NO_INSTR = 32'hFFFF_FFFF;
   localparam int unsigned HALT_SPANS_KEPT = 16;
-  bit          strict_replay = 1'b1;
-  bit          checker_may_lead;
+  bit                 strict_replay = 1'b1;
+  bit                 checker_may_lead;
 
-  int          error_count;
-  int unsigned delay        = DELAY_RESET;
-  logic [63:0] pri_beat_cycles [$];
-  int unsigned lag_errors;
+  int                 error_count;
+  int unsigned        delay = DELAY_RESET;
+  logic        [63:0] pri_beat_cycles      [$];
+  int unsigned        lag_errors;
 
   // ==========================================================================
   // Records
@@ -118,59 +118,59 @@ module bya_ref_model
     int unsigned idx;
   } halt_span_t;
 
-  logic [31:0] memory        [logic [29:0]];
-  undo_t       undo_log      [$];
-  store_t      expected      [$];
-  store_t      released      [$];
-  suspect_t    suspects      [$];
+  logic          [31:0] memory                [logic          [29:0]];
+  undo_t                undo_log              [$];
+  store_t               expected              [$];
+  store_t               released              [$];
+  suspect_t             suspects              [$];
 
-  logic [31:0] aw_pending    [$];
-  logic [63:0] aw_pending_at [$];
-  store_t      w_pending     [$];
+  logic          [31:0] aw_pending            [$];
+  logic          [63:0] aw_pending_at         [$];
+  store_t               w_pending             [$];
 
-  ar_t           ar_pending    [$];
-  devread_t      device_reads  [$];
-  int            final_read    [int unsigned];
-  int unsigned   device_loads;
-  load_request_t load_request;
+  ar_t                  ar_pending            [$];
+  devread_t             device_reads          [$];
+  int                   final_read            [int unsigned];
+  int unsigned          device_loads;
+  load_request_t        load_request;
 
   // A restore that escalates never resumes, so its restore point is judged
   // only once the primary commits again
-  int unsigned   restart_check_idx;
-  bit            restart_check_pending;
+  int unsigned          restart_check_idx;
+  bit                   restart_check_pending;
 
   // Side-effect-free device ranges, as the device model declares them
-  logic [31:0] latched_base  [$];
-  logic [31:0] latched_mask  [$];
+  logic          [31:0] latched_base          [$];
+  logic          [31:0] latched_mask          [$];
 
-  logic [31:0] first_pc      [int unsigned];
-  bit          first_irq     [int unsigned];
+  logic          [31:0] first_pc              [int unsigned];
+  bit                   first_irq             [int unsigned];
 
-  int unsigned pri_idx;
-  int unsigned chk_idx;
-  int unsigned pri_max_idx;
-  int unsigned committed_stores;
-  int unsigned committed_loads;
-  int unsigned rollbacks;
-  int unsigned interrupts;
-  int unsigned actuator_stores;
+  int unsigned          pri_idx;
+  int unsigned          chk_idx;
+  int unsigned          pri_max_idx;
+  int unsigned          committed_stores;
+  int unsigned          committed_loads;
+  int unsigned          rollbacks;
+  int unsigned          interrupts;
+  int unsigned          actuator_stores;
 
   // Confirmed run, by instruction index, and the indices where the block
   // must have ended an epoch (restore points and parameter loads)
-  run_instr_t  run_instrs    [$];
-  int unsigned run_boundaries[$];
-  halt_span_t  halt_spans    [$];
+  run_instr_t           run_instrs            [$];
+  int unsigned          run_boundaries        [$];
+  halt_span_t           halt_spans            [$];
 
   // Epoch prediction from the triggers that the port shows
-  int unsigned epoch_count;
-  int unsigned epoch_stores;
-  logic [63:0] epoch_first_cycle;
-  int unsigned predicted_closes;
-  int unsigned lower_bound_closes;
+  int unsigned          epoch_count;
+  int unsigned          epoch_stores;
+  logic          [63:0] epoch_first_cycle;
+  int unsigned          predicted_closes;
+  int unsigned          lower_bound_closes;
 
   // Release latency of actuator writes
-  int unsigned release_max;
-  int unsigned release_count;
+  int unsigned          release_max;
+  int unsigned          release_count;
 
   // ==========================================================================
   // Helpers
@@ -231,13 +231,20 @@ module bya_ref_model
   function automatic void primary_store(bya_commit_beat_t beat);
     store_t store;
     logic [31:0] data;
-    store = '{pri_idx, {beat.mem_addr[31:2], 2'b00}, beat.mem_wdata, beat.mem_wstrb, cycle_i, '0,
-              in_region(beat.mem_addr, act_base, act_mask)};
+    store = '{
+        pri_idx,
+        {beat.mem_addr[31:2], 2'b00},
+        beat.mem_wdata,
+        beat.mem_wstrb,
+        cycle_i,
+        '0,
+        in_region(beat.mem_addr, act_base, act_mask)
+    };
     expected.push_back(store);
     committed_stores++;
     if (store.actuator) actuator_stores++;
     undo_log.push_back('{pri_idx, beat.mem_addr[31:2], mem_word(beat.mem_addr[31:2]),
-                         memory.exists(beat.mem_addr[31:2])});
+                       memory.exists(beat.mem_addr[31:2])});
     data = mem_word(beat.mem_addr[31:2]);
     for (int i = 0; i < 4; i++) if (beat.mem_wstrb[i]) data[8*i+:8] = beat.mem_wdata[8*i+:8];
     memory[beat.mem_addr[31:2]] = data;
@@ -248,10 +255,10 @@ module bya_ref_model
   // A load is classed by the regions in force when its read was issued,
   // because a parameter load can move its address between issue and commit.
   function automatic void primary_load(bya_commit_beat_t beat);
-    logic [31:0] word;
-    devread_t    read;
-    int          position;
-    bit          device;
+    logic     [31:0] word;
+    devread_t        read;
+    int              position;
+    bit              device;
     committed_loads++;
     device = device_class(beat.mem_addr);
     if (load_request.valid && load_request.issued && load_request.idx == pri_idx) begin
@@ -261,27 +268,43 @@ module bya_ref_model
       device_loads++;
       position = find_device_read(pri_idx, beat.mem_addr);
       if (position < 0) begin
-        suspects.push_back('{pri_idx, $sformatf(
-                           "device load at instruction %0d (0x%08x) has no AXI read",
-                           pri_idx, beat.mem_addr)});
+        suspects.push_back('{pri_idx,
+                           $sformatf(
+                               "device load at instruction %0d (0x%08x) has no AXI read",
+                               pri_idx,
+                               beat.mem_addr
+                           )
+                           });
         return;
       end
       final_read[pri_idx] = position;
       read = device_reads[position];
-      if (beat.rd_valid &&
-          !load_matches(beat.rd_value, read.data, beat.mem_size, beat.mem_addr[1:0])) begin
-        suspects.push_back('{pri_idx, $sformatf(
-                           "device load at instruction %0d got 0x%08x, device returned 0x%08x",
-                           pri_idx, beat.rd_value, read.data)});
+      if (beat.rd_valid && !load_matches(
+              beat.rd_value, read.data, beat.mem_size, beat.mem_addr[1:0]
+          )) begin
+        suspects.push_back('{pri_idx,
+                           $sformatf(
+                               "device load at instruction %0d got 0x%08x, device returned 0x%08x",
+                               pri_idx,
+                               beat.rd_value,
+                               read.data
+                           )
+                           });
       end
       return;
     end
     if (!beat.rd_valid) return;
     word = mem_word(beat.mem_addr[31:2]);
     if (!load_matches(beat.rd_value, word, beat.mem_size, beat.mem_addr[1:0])) begin
-      suspects.push_back('{pri_idx, $sformatf(
-                         "load at instruction %0d from 0x%08x got 0x%08x, in-order memory 0x%08x",
-                         pri_idx, beat.mem_addr, beat.rd_value, word)});
+      suspects.push_back('{pri_idx,
+                         $sformatf(
+                             "load at instruction %0d from 0x%08x got 0x%08x, in-order memory 0x%08x",
+                             pri_idx,
+                             beat.mem_addr,
+                             beat.rd_value,
+                             word
+                         )
+                         });
     end
   endfunction
 
@@ -343,7 +366,8 @@ module bya_ref_model
     foreach (halt_spans[i]) begin
       if (halt_spans[i].start <= done_seen && (halt_spans[i].open || halt_spans[i].stop > pending_seen)) begin
         if (best < 0 || halt_spans[i].stop - halt_spans[i].start >
-                        halt_spans[best].stop - halt_spans[best].start) best = i;
+                        halt_spans[best].stop - halt_spans[best].start)
+          best = i;
       end
     end
     interval = new_interval;
@@ -369,8 +393,14 @@ module bya_ref_model
     end
     if (!strict_replay) return;
     if (first_pc[pri_idx] != beat.pc || first_irq[pri_idx] != is_irq) begin
-      fail($sformatf("re-executed instruction %0d: pc 0x%08x interrupt %0b, first run 0x%08x %0b",
-                     pri_idx, beat.pc, is_irq, first_pc[pri_idx], first_irq[pri_idx]));
+      fail($sformatf(
+           "re-executed instruction %0d: pc 0x%08x interrupt %0b, first run 0x%08x %0b",
+           pri_idx,
+           beat.pc,
+           is_irq,
+           first_pc[pri_idx],
+           first_irq[pri_idx]
+           ));
     end
   endfunction
 
@@ -386,12 +416,12 @@ module bya_ref_model
     int unsigned dropped;
     rollbacks++;
     if (verbose) $display("ref: rollback to instruction %0d at cycle %0d", restart_idx, cycle_i);
-    if (restart_idx > pri_idx) fail($sformatf("rollback to %0d ahead of the primary at %0d",
-                                              restart_idx, pri_idx));
+    if (restart_idx > pri_idx)
+      fail($sformatf("rollback to %0d ahead of the primary at %0d", restart_idx, pri_idx));
     foreach (released[i]) begin
       if (released[i].idx >= restart_idx) begin
-        fail($sformatf("store of instruction %0d reached AXI and was then rolled back",
-                       released[i].idx));
+        fail($sformatf(
+             "store of instruction %0d reached AXI and was then rolled back", released[i].idx));
       end
     end
     dropped = 0;
@@ -411,10 +441,10 @@ module bya_ref_model
     foreach (final_read[idx]) if (idx >= restart_idx) final_read.delete(idx);
     restart_check_idx     = restart_idx;
     restart_check_pending = 1'b1;
-    pri_idx = restart_idx;
-    chk_idx = checker_idx;
-    epoch_count  = 0;
-    epoch_stores = 0;
+    pri_idx               = restart_idx;
+    chk_idx               = checker_idx;
+    epoch_count           = 0;
+    epoch_stores          = 0;
     if (verbose) $display("ref: %0d unconfirmed stores discarded", dropped);
   endfunction
 
@@ -422,7 +452,7 @@ module bya_ref_model
   // Monitors
   // ==========================================================================
   always @(posedge clk_i or negedge rst_ni) begin
-    store_t store;
+    store_t   store;
     devread_t read;
     if (!rst_ni) begin
       aw_pending.delete();
@@ -453,8 +483,12 @@ module bya_ref_model
         if (pri_beat_cycles.size() == 0) begin
           if (!checker_may_lead) fail("checker beat with no primary beat ahead of it");
         end else if (cycle_i - pri_beat_cycles[0] != 64'(delay)) begin
-          if (lag_errors < 5) fail($sformatf("checker beat %0d cycles after the primary's, D is %0d",
-                                             cycle_i - pri_beat_cycles[0], delay));
+          if (lag_errors < 5)
+            fail($sformatf(
+                 "checker beat %0d cycles after the primary's, D is %0d",
+                 cycle_i - pri_beat_cycles[0],
+                 delay
+                 ));
           lag_errors++;
           void'(pri_beat_cycles.pop_front());
         end else begin
@@ -476,8 +510,8 @@ module bya_ref_model
           else primary_load(pri_commit_i);
         end
         predict_close(pri_commit_i, pri_commit_i.mem_valid && pri_commit_i.mem_write,
-                      pri_commit_i.mem_valid && pri_commit_i.mem_write &&
-                      in_region(pri_commit_i.mem_addr, act_base, act_mask));
+                      pri_commit_i.mem_valid && pri_commit_i.mem_write && in_region(
+                      pri_commit_i.mem_addr, act_base, act_mask));
         record_run(pri_commit_i);
         pri_idx++;
         if (pri_idx > pri_max_idx) pri_max_idx = pri_idx;
@@ -524,7 +558,7 @@ module bya_ref_model
           fail("read response with no read outstanding");
         end else begin
           ar_t ar;
-          ar = ar_pending.pop_front();
+          ar   = ar_pending.pop_front();
           read = '{ar.addr, rdata_i, rresp_i, cycle_i, ar.idx, ar.side_effect, ar.reported};
           if (ar.device) device_reads.push_back(read);
         end
@@ -539,16 +573,24 @@ module bya_ref_model
     foreach (device_reads[i]) begin
       if (device_reads[i].side_effect && !device_reads[i].reported &&
           device_reads[i].idx != NO_INSTR && device_reads[i].idx > restart_idx) begin
-        fail($sformatf("device: side-effecting register 0x%08x read for instruction %0d while older instructions were unconfirmed (rollback to %0d)",
-                       device_reads[i].addr, device_reads[i].idx, restart_idx));
+        fail($sformatf(
+             "device: side-effecting register 0x%08x read for instruction %0d while older instructions were unconfirmed (rollback to %0d)",
+             device_reads[i].addr,
+             device_reads[i].idx,
+             restart_idx
+             ));
         device_reads[i].reported = 1'b1;
       end
     end
     foreach (ar_pending[i]) begin
       if (ar_pending[i].side_effect && !ar_pending[i].reported && ar_pending[i].idx != NO_INSTR &&
           ar_pending[i].idx > restart_idx) begin
-        fail($sformatf("device: side-effecting register 0x%08x read for instruction %0d while older instructions were unconfirmed (rollback to %0d)",
-                       ar_pending[i].addr, ar_pending[i].idx, restart_idx));
+        fail($sformatf(
+             "device: side-effecting register 0x%08x read for instruction %0d while older instructions were unconfirmed (rollback to %0d)",
+             ar_pending[i].addr,
+             ar_pending[i].idx,
+             restart_idx
+             ));
         ar_pending[i].reported = 1'b1;
       end
     end
@@ -559,22 +601,31 @@ module bya_ref_model
   function automatic void check_device_ar(ar_t ar);
     if (!ar.side_effect) return;
     if (ar.idx == NO_INSTR) begin
-      fail($sformatf("device: read of side-effecting register 0x%08x with no load request",
-                     ar.addr));
+      fail($sformatf("device: read of side-effecting register 0x%08x with no load request", ar.addr
+           ));
       return;
     end
     foreach (ar_pending[i]) begin
       if (ar_pending[i].side_effect && ar_pending[i].idx == ar.idx &&
           ar_pending[i].addr[31:2] == ar.addr[31:2]) begin
-        fail($sformatf("device: second read of side-effecting register 0x%08x for instruction %0d",
-                       ar.addr, ar.idx));
+        fail($sformatf(
+             "device: second read of side-effecting register 0x%08x for instruction %0d",
+             ar.addr,
+             ar.idx
+             ));
         return;
       end
     end
-    if (find_device_read(ar.idx, ar.addr) >= 0 &&
-        device_reads[find_device_read(ar.idx, ar.addr)].side_effect) begin
-      fail($sformatf("device: second read of side-effecting register 0x%08x for instruction %0d",
-                     ar.addr, ar.idx));
+    if (find_device_read(
+            ar.idx, ar.addr
+        ) >= 0 && device_reads[find_device_read(
+            ar.idx, ar.addr
+        )].side_effect) begin
+      fail($sformatf(
+           "device: second read of side-effecting register 0x%08x for instruction %0d",
+           ar.addr,
+           ar.idx
+           ));
     end
   endfunction
 
@@ -583,21 +634,36 @@ module bya_ref_model
     int unsigned position;
     position = released.size();
     if (position >= expected.size()) begin
-      fail($sformatf("AXI write 0x%08x data 0x%08x strobes %b matches no committed store",
-                     seen.addr, seen.data, seen.strb));
+      fail($sformatf(
+           "AXI write 0x%08x data 0x%08x strobes %b matches no committed store",
+           seen.addr,
+           seen.data,
+           seen.strb
+           ));
       return;
     end
     want = expected[position];
     if (seen.addr[31:2] != want.addr[31:2] || seen.strb != want.strb ||
         ((seen.data ^ want.data) & {{8{want.strb[3]}}, {8{want.strb[2]}}, {8{want.strb[1]}},
                                     {8{want.strb[0]}}}) != 0) begin
-      fail($sformatf("AXI write %0d: 0x%08x/0x%08x/%b, expected store of instruction %0d 0x%08x/0x%08x/%b",
-                     position, seen.addr, seen.data, seen.strb, want.idx, want.addr, want.data,
-                     want.strb));
+      fail($sformatf(
+           "AXI write %0d: 0x%08x/0x%08x/%b, expected store of instruction %0d 0x%08x/0x%08x/%b",
+           position,
+           seen.addr,
+           seen.data,
+           seen.strb,
+           want.idx,
+           want.addr,
+           want.data,
+           want.strb
+           ));
     end
     if (chk_idx <= want.idx) begin
-      fail($sformatf("store of instruction %0d on AXI before the checker committed it (checker at %0d)",
-                     want.idx, chk_idx));
+      fail($sformatf(
+           "store of instruction %0d on AXI before the checker committed it (checker at %0d)",
+           want.idx,
+           chk_idx
+           ));
     end
     want.aw_cycle = seen.aw_cycle;
     released.push_back(want);
@@ -713,8 +779,12 @@ module bya_ref_model
       if (!device_reads[i].side_effect) continue;
       if (!final_read.exists(device_reads[i].idx) || final_read[device_reads[i].idx] != i) begin
         if (lost < 8) begin
-          fail($sformatf("device: read of side-effecting register 0x%08x (data 0x%08x) for instruction %0d is not taken by a confirmed commit",
-                         device_reads[i].addr, device_reads[i].data, device_reads[i].idx));
+          fail($sformatf(
+               "device: read of side-effecting register 0x%08x (data 0x%08x) for instruction %0d is not taken by a confirmed commit",
+               device_reads[i].addr,
+               device_reads[i].data,
+               device_reads[i].idx
+               ));
         end
         lost++;
       end
@@ -736,10 +806,11 @@ module bya_ref_model
   endfunction
 
   function automatic void summary();
-    $display("ref: instructions %0d, stores %0d (released %0d, actuator %0d), loads %0d",
-             pri_idx, committed_stores, released.size(), actuator_stores, committed_loads);
-    $display("ref: device reads %0d (%0d side-effecting), interrupts %0d, rollbacks %0d, predicted closes %0d",
-             device_reads.size(), side_effect_reads(), interrupts, rollbacks, predicted_closes);
+    $display("ref: instructions %0d, stores %0d (released %0d, actuator %0d), loads %0d", pri_idx,
+             committed_stores, released.size(), actuator_stores, committed_loads);
+    $display(
+        "ref: device reads %0d (%0d side-effecting), interrupts %0d, rollbacks %0d, predicted closes %0d",
+        device_reads.size(), side_effect_reads(), interrupts, rollbacks, predicted_closes);
     $display("ref: errors %0d", error_count);
   endfunction
 

@@ -58,54 +58,54 @@ module bya_seq_core
     logic [31:0] value;
   } undo_t;
 
-  seq_op_t          program_ops[$];
-  inject_t          injections[$];
-  bit               fetch_enable;
-  int               error_count;
-  bit               expect_access_fault;
-  bit               check_device_loads;
-  int unsigned      rewind_count;
-  int unsigned      access_faults;
-  int unsigned      wrong_fetch_words;
+  seq_op_t                 program_ops         [          $];
+  inject_t                 injections          [          $];
+  bit                      fetch_enable;
+  int                      error_count;
+  bit                      expect_access_fault;
+  bit                      check_device_loads;
+  int unsigned             rewind_count;
+  int unsigned             access_faults;
+  int unsigned             wrong_fetch_words;
 
   // Instruction words a test has placed in memory, by PC
-  logic      [31:0] program_words [logic [31:0]];
+  logic             [31:0] program_words       [logic         [31:0]];
 
   // ==========================================================================
   // Architectural state
   // ==========================================================================
-  logic      [31:0] image       [IMAGE_WORDS];
-  logic      [31:0] clean_image [IMAGE_WORDS];
-  undo_t            undo_log    [$];
-  bya_commit_beat_t beats       [$];
+  logic             [31:0] image               [IMAGE_WORDS];
+  logic             [31:0] clean_image         [IMAGE_WORDS];
+  undo_t                   undo_log            [          $];
+  bya_commit_beat_t        beats               [          $];
 
-  state_e           state;
-  int unsigned      retired_count;
-  int unsigned      op_index;
-  int               handler_step;
-  int unsigned      gap_left;
-  logic      [31:0] fetch_pc;
-  logic      [31:0] load_value;
-  logic      [31:0] clean_load_value;
-  logic      [31:0] request_mask;
-  logic      [31:0] address_mask;
-  logic      [ 1:0] request_size_mask;
-  logic      [31:0] fetch_mask;
-  logic      [31:0] word_difference;
-  bit               restore_seen;
-  bit               at_boundary;
-  bit               rewind_failed;
+  state_e                  state;
+  int unsigned             retired_count;
+  int unsigned             op_index;
+  int                      handler_step;
+  int unsigned             gap_left;
+  logic             [31:0] fetch_pc;
+  logic             [31:0] load_value;
+  logic             [31:0] clean_load_value;
+  logic             [31:0] request_mask;
+  logic             [31:0] address_mask;
+  logic             [ 1:0] request_size_mask;
+  logic             [31:0] fetch_mask;
+  logic             [31:0] word_difference;
+  bit                      restore_seen;
+  bit                      at_boundary;
+  bit                      rewind_failed;
 
-  bya_commit_beat_t beat_q;
-  logic             fetch_valid_q;
-  logic      [31:0] fetch_addr_q;
-  bya_data_req_t    data_req_q;
+  bya_commit_beat_t        beat_q;
+  logic                    fetch_valid_q;
+  logic             [31:0] fetch_addr_q;
+  bya_data_req_t           data_req_q;
 
   // ==========================================================================
   // Test interface
   // ==========================================================================
   function automatic void load_program(seq_op_t ops[$], bit with_fetch);
-    program_ops  = ops;
+    program_ops = ops;
     program_ops.push_back(op_wfi());
     fetch_enable = with_fetch;
   endfunction
@@ -226,11 +226,11 @@ module bya_seq_core
     bya_commit_beat_t beat;
     logic [31:0] pc;
     logic [31:0] status;
-    pc     = current_pc();
-    status = image[IMG_MSTATUS];
-    status = (status & ~32'h0000_0088) | (status[3] ? 32'h80 : 32'h0) | 32'h0000_1800;
-    beat = blank_beat(pc, HANDLER_BASE);
-    beat.last = 1'b0;
+    pc            = current_pc();
+    status        = image[IMG_MSTATUS];
+    status        = (status & ~32'h0000_0088) | (status[3] ? 32'h80 : 32'h0) | 32'h0000_1800;
+    beat          = blank_beat(pc, HANDLER_BASE);
+    beat.last     = 1'b0;
     beat.rd_valid = 1'b1;
     beat.rd_index = IMG_MEPC;
     beat.rd_value = pc;
@@ -286,7 +286,7 @@ module bya_seq_core
   function automatic void build_op(seq_op_t op);
     bya_commit_beat_t beat;
     logic [31:0] pc;
-    pc   = current_pc();
+    pc = current_pc();
     beat = blank_beat(pc, pc + 4);
     beat.last = 1'b1;
     case (op.kind)
@@ -316,7 +316,7 @@ module bya_seq_core
         beat.mem_wdata = op.imm + src_value(op.src);
         beat.mem_wstrb = op.wstrb;
       end
-      OP_WFI: beat.wfi = (op.src == 0) || (src_value(op.src) == 0);
+      OP_WFI:  beat.wfi = (op.src == 0) || (src_value(op.src) == 0);
       OP_CSR_MULTI: begin
         beat.last     = 1'b0;
         beat.rd_valid = 1'b1;
@@ -538,19 +538,19 @@ module bya_seq_core
       clean_image     = image;
       undo_log.delete();
       beats.delete();
-      state         = S_NEXT;
-      retired_count = 0;
-      op_index      = 0;
-      handler_step  = -1;
-      gap_left      = 0;
-      request_mask  = '0;
-      address_mask  = '0;
+      state             = S_NEXT;
+      retired_count     = 0;
+      op_index          = 0;
+      handler_step      = -1;
+      gap_left          = 0;
+      request_mask      = '0;
+      address_mask      = '0;
       request_size_mask = '0;
-      fetch_mask    = '0;
-      word_difference = '0;
-      restore_seen  = 1'b0;
-      at_boundary   = 1'b0;
-      rewind_failed = 1'b0;
+      fetch_mask        = '0;
+      word_difference   = '0;
+      restore_seen      = 1'b0;
+      at_boundary       = 1'b0;
+      rewind_failed     = 1'b0;
       beat_q        <= '0;
       fetch_valid_q <= 1'b0;
       fetch_addr_q  <= '0;
@@ -565,8 +565,8 @@ module bya_seq_core
         if (restore_i.write) image[restore_i.index] = restore_i.value;
         beats.delete();
         word_difference = '0;
-        restore_seen = 1'b1;
-        state        = S_NEXT;
+        restore_seen    = 1'b1;
+        state           = S_NEXT;
       end else begin
         if (restore_seen) begin
           restore_seen = 1'b0;
@@ -604,8 +604,9 @@ module bya_seq_core
               apply_commit_injection();
               state = S_BEAT;
             end else begin
-              if (program_words.exists(fetch_pc) &&
-                  core_in_i.fetch_rsp_data !== program_words[fetch_pc]) begin
+              if (program_words.exists(
+                      fetch_pc
+                  ) && core_in_i.fetch_rsp_data !== program_words[fetch_pc]) begin
                 word_difference = core_in_i.fetch_rsp_data ^ program_words[fetch_pc];
                 wrong_fetch_words++;
               end
@@ -672,10 +673,12 @@ module bya_seq_core
         op = program_ops[op_index];
         data_req_q.valid <= 1'b1;
         data_req_q.write <= (op.kind == OP_STORE);
-        data_req_q.size  <= ((op.kind == OP_STORE) ? store_size(op.wstrb) : op.size) ^
-                            request_size_mask;
-        data_req_q.addr  <= ((op.kind == OP_STORE) ? store_addr(op.addr ^ address_mask, op.wstrb) :
-                             op.addr ^ address_mask) ^ request_mask;
+        data_req_q.size <= ((op.kind == OP_STORE) ? store_size(
+            op.wstrb
+        ) : op.size) ^ request_size_mask;
+        data_req_q.addr <= ((op.kind == OP_STORE) ? store_addr(
+            op.addr ^ address_mask, op.wstrb
+        ) : op.addr ^ address_mask) ^ request_mask;
       end else begin
         data_req_q <= '0;
       end

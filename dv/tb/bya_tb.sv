@@ -28,75 +28,75 @@ module bya_tb;
   // ==========================================================================
   // Lockstep ports
   // ==========================================================================
-  bya_commit_beat_t pri_commit;
-  bya_fetch_req_t   pri_fetch_req;
-  bya_data_req_t    pri_data_req;
-  bya_core_in_t     pri_core_in;
-  bya_restore_t     pri_restore;
-  bya_commit_beat_t chk_commit;
-  bya_fetch_req_t   chk_fetch_req;
-  bya_data_req_t    chk_data_req;
-  bya_core_in_t     chk_core_in;
-  bya_restore_t     chk_restore;
+  bya_commit_beat_t                  pri_commit;
+  bya_fetch_req_t                    pri_fetch_req;
+  bya_data_req_t                     pri_data_req;
+  bya_core_in_t                      pri_core_in;
+  bya_restore_t                      pri_restore;
+  bya_commit_beat_t                  chk_commit;
+  bya_fetch_req_t                    chk_fetch_req;
+  bya_data_req_t                     chk_data_req;
+  bya_core_in_t                      chk_core_in;
+  bya_restore_t                      chk_restore;
 
-  bya_commit_beat_t seq_pri_commit;
-  bya_fetch_req_t   seq_pri_fetch_req;
-  bya_data_req_t    seq_pri_data_req;
-  bya_commit_beat_t seq_chk_commit;
-  bya_fetch_req_t   seq_chk_fetch_req;
-  bya_data_req_t    seq_chk_data_req;
-  bya_commit_beat_t model_pri_commit;
-  bya_fetch_req_t   model_pri_fetch_req;
-  bya_data_req_t    model_pri_data_req;
-  bya_commit_beat_t model_chk_commit;
-  bya_fetch_req_t   model_chk_fetch_req;
-  bya_data_req_t    model_chk_data_req;
+  bya_commit_beat_t                  seq_pri_commit;
+  bya_fetch_req_t                    seq_pri_fetch_req;
+  bya_data_req_t                     seq_pri_data_req;
+  bya_commit_beat_t                  seq_chk_commit;
+  bya_fetch_req_t                    seq_chk_fetch_req;
+  bya_data_req_t                     seq_chk_data_req;
+  bya_commit_beat_t                  model_pri_commit;
+  bya_fetch_req_t                    model_pri_fetch_req;
+  bya_data_req_t                     model_pri_data_req;
+  bya_commit_beat_t                  model_chk_commit;
+  bya_fetch_req_t                    model_chk_fetch_req;
+  bya_data_req_t                     model_chk_data_req;
 
-  logic [IRQ_W-1:0] irq;
+  logic             [     IRQ_W-1:0] irq;
 
   // ==========================================================================
   // AXI and APB
   // ==========================================================================
-  logic                  axi_awvalid;
-  logic                  axi_awready;
-  logic [ADDR_W-1:0]     axi_awaddr;
-  logic [2:0]            axi_awprot;
-  logic [7:0]            axi_awlen;
-  logic [2:0]            axi_awsize;
-  logic [1:0]            axi_awburst;
-  logic                  axi_wvalid;
-  logic                  axi_wready;
-  logic [DATA_W-1:0]     axi_wdata;
-  logic [STRB_W-1:0]     axi_wstrb;
-  logic                  axi_wlast;
-  logic                  axi_bvalid;
-  logic                  axi_bready;
-  logic [1:0]            axi_bresp;
-  logic                  axi_arvalid;
-  logic                  axi_arready;
-  logic [ADDR_W-1:0]     axi_araddr;
-  logic [2:0]            axi_arprot;
-  logic [7:0]            axi_arlen;
-  logic [2:0]            axi_arsize;
-  logic [1:0]            axi_arburst;
-  logic                  axi_rvalid;
-  logic                  axi_rready;
-  logic [DATA_W-1:0]     axi_rdata;
-  logic [1:0]            axi_rresp;
-  logic                  axi_rlast;
+  logic                              axi_awvalid;
+  logic                              axi_awready;
+  logic             [    ADDR_W-1:0] axi_awaddr;
+  logic             [           2:0] axi_awprot;
+  logic             [           7:0] axi_awlen;
+  logic             [           2:0] axi_awsize;
+  logic             [           1:0] axi_awburst;
+  logic                              axi_wvalid;
+  logic                              axi_wready;
+  logic             [    DATA_W-1:0] axi_wdata;
+  logic             [    STRB_W-1:0] axi_wstrb;
+  logic                              axi_wlast;
+  logic                              axi_bvalid;
+  logic                              axi_bready;
+  logic             [           1:0] axi_bresp;
+  logic                              axi_arvalid;
+  logic                              axi_arready;
+  logic             [    ADDR_W-1:0] axi_araddr;
+  logic             [           2:0] axi_arprot;
+  logic             [           7:0] axi_arlen;
+  logic             [           2:0] axi_arsize;
+  logic             [           1:0] axi_arburst;
+  logic                              axi_rvalid;
+  logic                              axi_rready;
+  logic             [    DATA_W-1:0] axi_rdata;
+  logic             [           1:0] axi_rresp;
+  logic                              axi_rlast;
 
-  wire                   apb_psel;
-  wire                   apb_penable;
-  wire                   apb_pwrite;
-  wire  [APB_ADDR_W-1:0] apb_paddr;
-  wire  [DATA_W-1:0]     apb_pwdata;
-  wire  [STRB_W-1:0]     apb_pstrb;
-  wire  [2:0]            apb_pprot;
-  logic [DATA_W-1:0]     apb_prdata;
-  logic                  apb_pready;
-  logic                  apb_pslverr;
+  wire                               apb_psel;
+  wire                               apb_penable;
+  wire                               apb_pwrite;
+  wire              [APB_ADDR_W-1:0] apb_paddr;
+  wire              [    DATA_W-1:0] apb_pwdata;
+  wire              [    STRB_W-1:0] apb_pstrb;
+  wire              [           2:0] apb_pprot;
+  logic             [    DATA_W-1:0] apb_prdata;
+  logic                              apb_pready;
+  logic                              apb_pslverr;
 
-  logic                  safe_state;
+  logic                              safe_state;
 
   // ==========================================================================
   // Design under test
@@ -269,28 +269,28 @@ module bya_tb;
   );
 
   bya_ref_model u_ref (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cycle_i     (cycle),
-      .pri_commit_i(pri_commit),
-      .chk_commit_i(chk_commit),
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cycle_i       (cycle),
+      .pri_commit_i  (pri_commit),
+      .chk_commit_i  (chk_commit),
       .pri_data_req_i(pri_data_req),
-      .pri_core_in_i(pri_core_in),
-      .awvalid_i   (axi_awvalid),
-      .awready_i   (axi_awready),
-      .awaddr_i    (axi_awaddr),
-      .wvalid_i    (axi_wvalid),
-      .wready_i    (axi_wready),
-      .wdata_i     (axi_wdata),
-      .wstrb_i     (axi_wstrb),
-      .arvalid_i   (axi_arvalid),
-      .arready_i   (axi_arready),
-      .araddr_i    (axi_araddr),
-      .arprot_i    (axi_arprot),
-      .rvalid_i    (axi_rvalid),
-      .rready_i    (axi_rready),
-      .rdata_i     (axi_rdata),
-      .rresp_i     (axi_rresp)
+      .pri_core_in_i (pri_core_in),
+      .awvalid_i     (axi_awvalid),
+      .awready_i     (axi_awready),
+      .awaddr_i      (axi_awaddr),
+      .wvalid_i      (axi_wvalid),
+      .wready_i      (axi_wready),
+      .wdata_i       (axi_wdata),
+      .wstrb_i       (axi_wstrb),
+      .arvalid_i     (axi_arvalid),
+      .arready_i     (axi_arready),
+      .araddr_i      (axi_araddr),
+      .arprot_i      (axi_arprot),
+      .rvalid_i      (axi_rvalid),
+      .rready_i      (axi_rready),
+      .rdata_i       (axi_rdata),
+      .rresp_i       (axi_rresp)
   );
 
   bya_tb_assert u_assert (
@@ -433,13 +433,13 @@ module bya_tb;
   string         test_name;
   string         cases_dir;
   bya_apb_driver apb_driver;
-  int unsigned seed;
-  int          tb_errors;
-  bit          test_done;
-  longint      max_cycles;
-  int unsigned cfg_delay;
-  int unsigned cfg_interval;
-  int unsigned cfg_watchdog;
+  int unsigned   seed;
+  int            tb_errors;
+  bit            test_done;
+  longint        max_cycles;
+  int unsigned   cfg_delay;
+  int unsigned   cfg_interval;
+  int unsigned   cfg_watchdog;
 
   function automatic void tb_error(string text);
     $display("ERROR: tb: %s (cycle %0d)", text, cycle);
@@ -480,7 +480,7 @@ module bya_tb;
   // APB driver
   // ==========================================================================
   // The driver is a class, so its tasks are not copied into every caller
-  bya_apb_if  apb_bus (.clk_i(clk));
+  bya_apb_if apb_bus (.clk_i(clk));
   logic [63:0] apb_last_cycle;
 
   assign apb_bus.cycle   = cycle;
@@ -500,20 +500,20 @@ module bya_tb;
   // Interrupt source
   // ==========================================================================
   // A raised line stays high until the primary commits an interrupt trap entry.
-  logic [IRQ_W-1:0] irq_request;
-  int unsigned      irq_request_count;
-  int unsigned      irq_request_seen;
-  int unsigned      wfi_wake_delay;
-  int unsigned      wfi_idle_cycles;
-  int unsigned      irq_random_percent;
-  int unsigned      model_wait_cycles;
-  int unsigned      model_irq_delay = 8;
+  logic        [IRQ_W-1:0] irq_request;
+  int unsigned             irq_request_count;
+  int unsigned             irq_request_seen;
+  int unsigned             wfi_wake_delay;
+  int unsigned             wfi_idle_cycles;
+  int unsigned             irq_random_percent;
+  int unsigned             model_wait_cycles;
+  int unsigned             model_irq_delay = 8;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq              <= '0;
-      irq_request_seen <= 0;
-      wfi_idle_cycles  <= 0;
+      irq               <= '0;
+      irq_request_seen  <= 0;
+      wfi_idle_cycles   <= 0;
       model_wait_cycles <= 0;
     end else begin
       logic [IRQ_W-1:0] next;
@@ -626,7 +626,8 @@ module bya_tb;
         primary_cycles++;
         if (pri_core_in.halt) halt_cycles++;
         else if ((pri_fetch_req.valid && !pri_core_in.fetch_ready) ||
-                 (pri_data_req.valid && !pri_core_in.data_ready)) held_cycles++;
+                 (pri_data_req.valid && !pri_core_in.data_ready))
+          held_cycles++;
         if (pri_data_req.valid && pri_core_in.data_ready && !pri_core_in.halt) begin
           if (pri_data_req.write) begin
             store_outstanding   = 1'b1;
@@ -658,7 +659,9 @@ module bya_tb;
             load_issue_max = longint'(cycle) - load_request_cycle;
           end
         end
-        if (devload_outstanding && axi_arvalid && axi_arready && u_ref.device_class(axi_araddr)) begin
+        if (devload_outstanding && axi_arvalid && axi_arready && u_ref.device_class(
+                axi_araddr
+            )) begin
           devload_outstanding = 1'b0;
           if (window_issue_min < 0 || longint'(cycle) - devload_request_cycle < window_issue_min) begin
             window_issue_min = longint'(cycle) - devload_request_cycle;
@@ -679,299 +682,310 @@ module bya_tb;
   // separate routine instead of expanding every call in place.
   class bya_tb_env;
 
-  task apb_write(logic [11:0] addr, logic [31:0] data, bit expect_error = 1'b0);
-    apb_driver.write(addr, data, expect_error);
-    if (!expect_error) note_spec_window(addr, data);
-  endtask
+    task apb_write(logic [11:0] addr, logic [31:0] data, bit expect_error = 1'b0);
+      apb_driver.write(addr, data, expect_error);
+      if (!expect_error) note_spec_window(addr, data);
+    endtask
 
-  // Software places only side-effect-free registers in the speculative-read
-  // window, so every window a test enables is latched for the reference
-  // model's side-effect checks
-  logic [31:0] spec_mask_written;
+    // Software places only side-effect-free registers in the speculative-read
+    // window, so every window a test enables is latched for the reference
+    // model's side-effect checks
+    logic [31:0] spec_mask_written;
 
-  function void note_spec_window(logic [11:0] addr, logic [31:0] data);
-    if (addr == REG_SPEC_MASK) spec_mask_written = data;
-    if (addr == REG_SPEC_BASE && data[0]) u_ref.add_latched({data[31:2], 2'b00}, spec_mask_written);
-  endfunction
+    function void note_spec_window(logic [11:0] addr, logic [31:0] data);
+      if (addr == REG_SPEC_MASK) spec_mask_written = data;
+      if (addr == REG_SPEC_BASE && data[0])
+        u_ref.add_latched({data[31:2], 2'b00}, spec_mask_written);
+    endfunction
 
-  task apb_read(logic [11:0] addr, output logic [31:0] data, input bit expect_error = 1'b0);
-    apb_driver.read(addr, data, expect_error);
-    apb_last_cycle = apb_driver.last_cycle;
-  endtask
+    task apb_read(logic [11:0] addr, output logic [31:0] data, input bit expect_error = 1'b0);
+      apb_driver.read(addr, data, expect_error);
+      apb_last_cycle = apb_driver.last_cycle;
+    endtask
 
-  task apb_expect(logic [11:0] addr, logic [31:0] want, string what);
-    apb_driver.expect_value(addr, want, what);
-  endtask
+    task apb_expect(logic [11:0] addr, logic [31:0] want, string what);
+      apb_driver.expect_value(addr, want, what);
+    endtask
 
-  // ==========================================================================
-  // Common sequences
-  // ==========================================================================
-  task wait_cycles(int unsigned count);
-    repeat (count) @(posedge clk);
-  endtask
+    // ==========================================================================
+    // Common sequences
+    // ==========================================================================
+    task wait_cycles(int unsigned count);
+      repeat (count) @(posedge clk);
+    endtask
 
-  task reset_all();
-    // A real falling edge resets a block that starts from a random state
-    rst_n       = 1'b1;
-    #1;
-    rst_n       = 1'b0;
-    pri_rst_n   = 1'b0;
-    chk_rst_n   = 1'b0;
-    apb_driver.idle();
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-  endtask
+    task reset_all();
+      // A real falling edge resets a block that starts from a random state
+      rst_n = 1'b1;
+      #1;
+      rst_n     = 1'b0;
+      pri_rst_n = 1'b0;
+      chk_rst_n = 1'b0;
+      apb_driver.idle();
+      repeat (5) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
+    endtask
 
-  task set_regions(logic [31:0] dev_base, logic [31:0] dev_mask, logic [31:0] act_base,
-                             logic [31:0] act_mask);
-    u_ref.dev_base     = dev_base;
-    u_ref.dev_mask     = dev_mask;
-    u_ref.act_base     = act_base;
-    u_ref.act_mask     = act_mask;
-    u_mem.device_base  = dev_base;
-    u_mem.device_mask  = dev_mask;
-    u_mem.actuator_base = act_base;
-    u_mem.actuator_mask = act_mask;
-  endtask
+    task set_regions(logic [31:0] dev_base, logic [31:0] dev_mask, logic [31:0] act_base,
+                     logic [31:0] act_mask);
+      u_ref.dev_base      = dev_base;
+      u_ref.dev_mask      = dev_mask;
+      u_ref.act_base      = act_base;
+      u_ref.act_mask      = act_mask;
+      u_mem.device_base   = dev_base;
+      u_mem.device_mask   = dev_mask;
+      u_mem.actuator_base = act_base;
+      u_mem.actuator_mask = act_mask;
+    endtask
 
-  // Device range whose reads have no side effect, for the device model and
-  // the reference model's side-effect checks
-  function void declare_latched(logic [31:0] base, logic [31:0] mask);
-    u_mem.add_latched(base, mask);
-    u_ref.add_latched(base, mask);
-  endfunction
+    // Device range whose reads have no side effect, for the device model and
+    // the reference model's side-effect checks
+    function void declare_latched(logic [31:0] base, logic [31:0] mask);
+      u_mem.add_latched(base, mask);
+      u_ref.add_latched(base, mask);
+    endfunction
 
-  // Shadow registers only; the next apply loads them. A base is refused with
-  // bits outside the mask in force, so the base is cleared before the mask
-  // changes.
-  task set_spec_window(logic [31:0] base, logic [31:0] mask, bit enable = 1'b1);
-    apb_write(REG_SPEC_BASE, 32'h0);
-    apb_write(REG_SPEC_MASK, mask);
-    apb_write(REG_SPEC_BASE, {base[31:2], 1'b0, enable});
-  endtask
+    // Shadow registers only; the next apply loads them. A base is refused with
+    // bits outside the mask in force, so the base is cleared before the mask
+    // changes.
+    task set_spec_window(logic [31:0] base, logic [31:0] mask, bit enable = 1'b1);
+      apb_write(REG_SPEC_BASE, 32'h0);
+      apb_write(REG_SPEC_MASK, mask);
+      apb_write(REG_SPEC_BASE, {base[31:2], 1'b0, enable});
+    endtask
 
-  task wait_apply_done();
-    logic [31:0] status;
-    int unsigned polls;
-    polls = 0;
-    do begin
+    task wait_apply_done();
+      logic [31:0] status;
+      int unsigned polls;
+      polls = 0;
+      do begin
+        apb_read(REG_STATUS, status);
+        polls++;
+      end while (status[STATUS_APPLY_PENDING] && polls < 2000);
+      if (status[STATUS_APPLY_PENDING]) tb_error("parameter apply never completed");
+    endtask
+
+    // Parameters go in with the cores held in reset, then CTRL.APPLY
+    task configure(int unsigned delay, int unsigned interval,
+                   int unsigned watchdog = WATCHDOG_RESET,
+                   int unsigned retry_budget = RETRY_BUDGET_RESET,
+                   int unsigned retry_window = RETRY_WINDOW_RESET);
+      apb_write(REG_DELAY, delay);
+      apb_write(REG_INTERVAL, interval);
+      apb_write(REG_WATCHDOG, watchdog);
+      apb_write(REG_RETRY_BUDGET, retry_budget);
+      apb_write(REG_RETRY_WINDOW, retry_window);
+      apb_write(REG_CTRL, CTRL_APPLY);
+      wait_apply_done();
+      apb_expect(REG_DELAY + REG_ACTIVE_OFFSET, delay, "active DELAY");
+      apb_expect(REG_INTERVAL + REG_ACTIVE_OFFSET, interval, "active INTERVAL");
+      apb_expect(REG_WATCHDOG + REG_ACTIVE_OFFSET, watchdog, "active WATCHDOG");
+      cfg_delay    = delay;
+      cfg_interval = interval;
+      cfg_watchdog = watchdog;
+      u_ref.interval = interval;
+      u_ref.delay    = delay;
+    endtask
+
+    function void init_memory(logic [31:0] addr, logic [31:0] data);
+      u_mem.write_word(addr, data);
+      u_ref.load_word(addr, data);
+    endfunction
+
+    task start_program(seq_op_t ops[$], bit with_fetch);
+      use_model = 1'b0;
+      u_seq_pri.load_program(ops, with_fetch);
+      u_seq_chk.load_program(ops, with_fetch);
+      release_cores();
+    endtask
+
+    // The checker leaves reset D cycles after the primary, so it starts on the
+    // primary's first input bundle like it would after a reset of the block.
+    task release_cores();
+      @(negedge clk);
+      pri_rst_n    = 1'b1;
+      stall_enable = 1'b1;
+      repeat (cfg_delay) @(negedge clk);
+      chk_rst_n = 1'b1;
+    endtask
+
+    // Both cores done, every epoch confirmed and every store on AXI
+    task wait_quiet(longint limit, bit expect_safe = 1'b0);
+      logic [31:0] status;
+      longint start;
+      start = longint'(cycle);
+      while (!cores_finished() && longint'(cycle) - start < limit && !(expect_safe && safe_state)) begin
+        @(posedge clk);
+      end
+      if (expect_safe) return;
+      if (!cores_finished()) begin
+        tb_error($sformatf(
+                 "cores not finished after %0d cycles (primary %0d, checker %0d)",
+                 limit,
+                 pri_retired(),
+                 chk_retired()
+                 ));
+        return;
+      end
+      do begin
+        wait_cycles(8);
+        apb_read(REG_STATUS, status);
+      end while ((!status[STATUS_IDLE] || status[9:8] != 0 || !u_ref.drained() ||
+                  status[STATUS_RECOVERY] || pri_restore.active || !cores_finished()) &&
+                 longint'(cycle) - start < limit + 4 * longint'(cfg_interval) + 400);
+      if (!status[STATUS_IDLE] || status[9:8] != 0) begin
+        tb_error($sformatf("block not idle at the end (STATUS 0x%08x)", status));
+      end
+      if (!cores_finished()) tb_error("cores restarted and did not finish");
+    endtask
+
+    task check_end(int unsigned expect_rollbacks = 0, bit expect_fault = 1'b0);
+      logic [31:0] value;
+      logic [31:0] status;
+      u_ref.final_check();
       apb_read(REG_STATUS, status);
-      polls++;
-    end while (status[STATUS_APPLY_PENDING] && polls < 2000);
-    if (status[STATUS_APPLY_PENDING]) tb_error("parameter apply never completed");
-  endtask
+      apb_read(REG_ROLLBACKS, value);
+      if (value != expect_rollbacks)
+        tb_error($sformatf("ROLLBACKS %0d, expected %0d", value, expect_rollbacks));
+      if (u_ref.rollbacks != expect_rollbacks) begin
+        tb_error(
+            $sformatf(
+            "%0d restores seen at the core ports, expected %0d", u_ref.rollbacks, expect_rollbacks
+            ));
+      end
+      if (status[STATUS_FAULT_VALID] != expect_fault) begin
+        logic [31:0] cause;
+        logic [31:0] instr_idx;
+        longint fault_cycle;
+        tb_error($sformatf(
+                 "STATUS.fault_valid %0b, expected %0b", status[STATUS_FAULT_VALID], expect_fault));
+        read_fault(cause, instr_idx, fault_cycle);
+      end
+      if (status[STATUS_SAFE_STATE] || safe_state) tb_error("safe state raised");
+      apb_read(REG_CONFIRMED_EPOCHS, value);
+      if (value < u_ref.lower_bound_closes) begin
+        tb_error($sformatf(
+                 "CONFIRMED_EPOCHS %0d below the %0d epochs the program needs",
+                 value,
+                 u_ref.lower_bound_closes
+                 ));
+      end
+      if (expect_rollbacks == 0 && value > u_ref.pri_idx) begin
+        tb_error($sformatf(
+                 "CONFIRMED_EPOCHS %0d above the %0d instructions run", value, u_ref.pri_idx));
+      end
+      $display("tb: CONFIRMED_EPOCHS %0d (at least %0d, predicted %0d)", value,
+               u_ref.lower_bound_closes, u_ref.predicted_closes);
+    endtask
 
-  // Parameters go in with the cores held in reset, then CTRL.APPLY
-  task configure(int unsigned delay, int unsigned interval,
-                           int unsigned watchdog = WATCHDOG_RESET,
-                           int unsigned retry_budget = RETRY_BUDGET_RESET,
-                           int unsigned retry_window = RETRY_WINDOW_RESET);
-    apb_write(REG_DELAY, delay);
-    apb_write(REG_INTERVAL, interval);
-    apb_write(REG_WATCHDOG, watchdog);
-    apb_write(REG_RETRY_BUDGET, retry_budget);
-    apb_write(REG_RETRY_WINDOW, retry_window);
-    apb_write(REG_CTRL, CTRL_APPLY);
-    wait_apply_done();
-    apb_expect(REG_DELAY + REG_ACTIVE_OFFSET, delay, "active DELAY");
-    apb_expect(REG_INTERVAL + REG_ACTIVE_OFFSET, interval, "active INTERVAL");
-    apb_expect(REG_WATCHDOG + REG_ACTIVE_OFFSET, watchdog, "active WATCHDOG");
-    cfg_delay    = delay;
-    cfg_interval = interval;
-    cfg_watchdog = watchdog;
-    u_ref.interval = interval;
-    u_ref.delay    = delay;
-  endtask
+    // Testbench cycle minus CYCLES, read in one access phase
+    task cycles_offset(output longint offset);
+      logic [31:0] value;
+      apb_read(REG_CYCLES_LO, value);
+      offset = longint'(apb_last_cycle[31:0]) - longint'(value);
+    endtask
 
-  function void init_memory(logic [31:0] addr, logic [31:0] data);
-    u_mem.write_word(addr, data);
-    u_ref.load_word(addr, data);
-  endfunction
+    task read_fault(output logic [31:0] cause, output logic [31:0] instr_idx,
+                    output longint fault_cycle);
+      logic [31:0] low;
+      logic [31:0] high;
+      apb_read(REG_FAULT_CAUSE, cause);
+      apb_read(REG_FAULT_INSTR_IDX, instr_idx);
+      apb_read(REG_FAULT_CYCLE_LO, low);
+      apb_read(REG_FAULT_CYCLE_HI, high);
+      fault_cycle = longint'({high, low});
+      $display("tb: fault cause %0d epoch %0d valid %0b, instruction %0d, cycle %0d", cause[3:0],
+               cause[9:8], cause[31], instr_idx, fault_cycle);
+    endtask
 
-  task start_program(seq_op_t ops[$], bit with_fetch);
-    use_model = 1'b0;
-    u_seq_pri.load_program(ops, with_fetch);
-    u_seq_chk.load_program(ops, with_fetch);
-    release_cores();
-  endtask
-
-  // The checker leaves reset D cycles after the primary, so it starts on the
-  // primary's first input bundle like it would after a reset of the block.
-  task release_cores();
-    @(negedge clk);
-    pri_rst_n    = 1'b1;
-    stall_enable = 1'b1;
-    repeat (cfg_delay) @(negedge clk);
-    chk_rst_n = 1'b1;
-  endtask
-
-  // Both cores done, every epoch confirmed and every store on AXI
-  task wait_quiet(longint limit, bit expect_safe = 1'b0);
-    logic [31:0] status;
-    longint start;
-    start = longint'(cycle);
-    while (!cores_finished() && longint'(cycle) - start < limit && !(expect_safe && safe_state)) begin
-      @(posedge clk);
-    end
-    if (expect_safe) return;
-    if (!cores_finished()) begin
-      tb_error($sformatf("cores not finished after %0d cycles (primary %0d, checker %0d)", limit,
-                         pri_retired(), chk_retired()));
-      return;
-    end
-    do begin
-      wait_cycles(8);
-      apb_read(REG_STATUS, status);
-    end while ((!status[STATUS_IDLE] || status[9:8] != 0 || !u_ref.drained() ||
-                status[STATUS_RECOVERY] || pri_restore.active || !cores_finished()) &&
-               longint'(cycle) - start < limit + 4 * longint'(cfg_interval) + 400);
-    if (!status[STATUS_IDLE] || status[9:8] != 0) begin
-      tb_error($sformatf("block not idle at the end (STATUS 0x%08x)", status));
-    end
-    if (!cores_finished()) tb_error("cores restarted and did not finish");
-  endtask
-
-  task check_end(int unsigned expect_rollbacks = 0, bit expect_fault = 1'b0);
-    logic [31:0] value;
-    logic [31:0] status;
-    u_ref.final_check();
-    apb_read(REG_STATUS, status);
-    apb_read(REG_ROLLBACKS, value);
-    if (value != expect_rollbacks) tb_error($sformatf("ROLLBACKS %0d, expected %0d", value,
-                                                     expect_rollbacks));
-    if (u_ref.rollbacks != expect_rollbacks) begin
-      tb_error($sformatf("%0d restores seen at the core ports, expected %0d", u_ref.rollbacks,
-                         expect_rollbacks));
-    end
-    if (status[STATUS_FAULT_VALID] != expect_fault) begin
+    task expect_fault(int unsigned cause_code, output longint fault_cycle);
       logic [31:0] cause;
       logic [31:0] instr_idx;
-      longint fault_cycle;
-      tb_error($sformatf("STATUS.fault_valid %0b, expected %0b", status[STATUS_FAULT_VALID],
-                         expect_fault));
+      longint offset;
       read_fault(cause, instr_idx, fault_cycle);
-    end
-    if (status[STATUS_SAFE_STATE] || safe_state) tb_error("safe state raised");
-    apb_read(REG_CONFIRMED_EPOCHS, value);
-    if (value < u_ref.lower_bound_closes) begin
-      tb_error($sformatf("CONFIRMED_EPOCHS %0d below the %0d epochs the program needs", value,
-                         u_ref.lower_bound_closes));
-    end
-    if (expect_rollbacks == 0 && value > u_ref.pri_idx) begin
-      tb_error($sformatf("CONFIRMED_EPOCHS %0d above the %0d instructions run", value,
-                         u_ref.pri_idx));
-    end
-    $display("tb: CONFIRMED_EPOCHS %0d (at least %0d, predicted %0d)", value,
-             u_ref.lower_bound_closes, u_ref.predicted_closes);
-  endtask
-
-  // Testbench cycle minus CYCLES, read in one access phase
-  task cycles_offset(output longint offset);
-    logic [31:0] value;
-    apb_read(REG_CYCLES_LO, value);
-    offset = longint'(apb_last_cycle[31:0]) - longint'(value);
-  endtask
-
-  task read_fault(output logic [31:0] cause, output logic [31:0] instr_idx,
-                            output longint fault_cycle);
-    logic [31:0] low;
-    logic [31:0] high;
-    apb_read(REG_FAULT_CAUSE, cause);
-    apb_read(REG_FAULT_INSTR_IDX, instr_idx);
-    apb_read(REG_FAULT_CYCLE_LO, low);
-    apb_read(REG_FAULT_CYCLE_HI, high);
-    fault_cycle = longint'({high, low});
-    $display("tb: fault cause %0d epoch %0d valid %0b, instruction %0d, cycle %0d", cause[3:0],
-             cause[9:8], cause[31], instr_idx, fault_cycle);
-  endtask
-
-  task expect_fault(int unsigned cause_code, output longint fault_cycle);
-    logic [31:0] cause;
-    logic [31:0] instr_idx;
-    longint offset;
-    read_fault(cause, instr_idx, fault_cycle);
-    if (!cause[31] || cause[3:0] != 4'(cause_code)) begin
-      tb_error($sformatf("FAULT_CAUSE 0x%08x, expected valid cause %0d", cause, cause_code));
-    end
-    cycles_offset(offset);
-    if (offset != 0) $display("tb: testbench cycle minus CYCLES is %0d", offset);
-    fault_cycle += offset;
-  endtask
-
-  // Restore end against the fault event
-  task measure_restore(longint fault_cycle);
-    if (restore_end_cycle < 0) begin
-      tb_error("no restore seen at the core ports");
-      return;
-    end
-    measure({"restore_latency_", test_name}, restore_end_cycle - fault_cycle, RESTORE_BOUND);
-  endtask
-
-  // ==========================================================================
-  // Program generation
-  // ==========================================================================
-  function logic [3:0] random_strobe();
-    logic [3:0] strobe;
-    do strobe = 4'($urandom); while (strobe == 0);
-    return strobe;
-  endfunction
-
-  function void random_data_init(int unsigned words);
-    for (int i = 0; i < words; i++) init_memory(DATA_BASE + 32'(i) * 4, $urandom);
-  endfunction
-
-  function void random_program(ref seq_op_t ops[$], input int unsigned count,
-                                         input bit devices, input bit interrupts);
-    int unsigned roll;
-    logic [1:0]  size;
-    logic [31:0] addr;
-    ops.delete();
-    if (interrupts) ops.push_back(op_irq_enable());
-    for (int i = 0; i < count; i++) begin
-      roll = $urandom % 100;
-      if (roll < 35) begin
-        ops.push_back(op_alu(1 + $urandom % 30, $urandom, $urandom % 31));
-      end else if (roll < 55) begin
-        ops.push_back(op_store(DATA_BASE + 4 * ($urandom % 16), $urandom, random_strobe(),
-                               $urandom % 31));
-      end else if (roll < 78) begin
-        size = 2'($urandom % 3);
-        addr = DATA_BASE + 4 * ($urandom % 16);
-        if (size == 2'd0) addr[1:0] = 2'($urandom);
-        if (size == 2'd1) addr[1] = 1'($urandom);
-        ops.push_back(op_load(1 + $urandom % 30, addr, size));
-      end else if (roll < 83 && devices) begin
-        ops.push_back(op_load(1 + $urandom % 30, SENSOR_BASE + 4 * ($urandom % 4)));
-      end else if (roll < 86 && devices) begin
-        ops.push_back(op_store(ACTUATOR_BASE + 4 * ($urandom % 4), $urandom, 4'hF,
-                               $urandom % 31));
-      end else if (roll < 90) begin
-        ops.push_back(op_csr_multi(33 + $urandom % 28, $urandom));
-      end else if (roll < 92 && interrupts) begin
-        ops.push_back(op_wfi());
-      end else begin
-        ops.push_back(op_alu(1 + $urandom % 30, $urandom, $urandom % 31, 1 + $urandom % 12));
+      if (!cause[31] || cause[3:0] != 4'(cause_code)) begin
+        tb_error($sformatf("FAULT_CAUSE 0x%08x, expected valid cause %0d", cause, cause_code));
       end
-    end
-  endfunction
+      cycles_offset(offset);
+      if (offset != 0) $display("tb: testbench cycle minus CYCLES is %0d", offset);
+      fault_cycle += offset;
+    endtask
 
-  function void alu_program(ref seq_op_t ops[$], input int unsigned count);
-    for (int i = 0; i < count; i++) ops.push_back(op_alu(1 + i % 30, 32'(i) * 32'h9E37_79B9, i % 7));
-  endfunction
+    // Restore end against the fault event
+    task measure_restore(longint fault_cycle);
+      if (restore_end_cycle < 0) begin
+        tb_error("no restore seen at the core ports");
+        return;
+      end
+      measure({"restore_latency_", test_name}, restore_end_cycle - fault_cycle, RESTORE_BOUND);
+    endtask
 
-  `include "bya_tb_tests.svh"
-  `include "bya_tb_tests_devread.svh"
-  `include "bya_tb_tests_regs.svh"
-  `include "bya_tb_tests_campaign.svh"
-  `include "bya_tb_tests_reqpath.svh"
-  `include "bya_tb_tests_probe.svh"
+    // ==========================================================================
+    // Program generation
+    // ==========================================================================
+    function logic [3:0] random_strobe();
+      logic [3:0] strobe;
+      do strobe = 4'($urandom); while (strobe == 0);
+      return strobe;
+    endfunction
+
+    function void random_data_init(int unsigned words);
+      for (int i = 0; i < words; i++) init_memory(DATA_BASE + 32'(i) * 4, $urandom);
+    endfunction
+
+    function void random_program(ref seq_op_t ops[$], input int unsigned count, input bit devices,
+                                 input bit interrupts);
+      int unsigned roll;
+      logic [1:0] size;
+      logic [31:0] addr;
+      ops.delete();
+      if (interrupts) ops.push_back(op_irq_enable());
+      for (int i = 0; i < count; i++) begin
+        roll = $urandom % 100;
+        if (roll < 35) begin
+          ops.push_back(op_alu(1 + $urandom % 30, $urandom, $urandom % 31));
+        end else if (roll < 55) begin
+          ops.push_back(op_store(
+                        DATA_BASE + 4 * ($urandom % 16), $urandom, random_strobe(), $urandom % 31));
+        end else if (roll < 78) begin
+          size = 2'($urandom % 3);
+          addr = DATA_BASE + 4 * ($urandom % 16);
+          if (size == 2'd0) addr[1:0] = 2'($urandom);
+          if (size == 2'd1) addr[1] = 1'($urandom);
+          ops.push_back(op_load(1 + $urandom % 30, addr, size));
+        end else if (roll < 83 && devices) begin
+          ops.push_back(op_load(1 + $urandom % 30, SENSOR_BASE + 4 * ($urandom % 4)));
+        end else if (roll < 86 && devices) begin
+          ops.push_back(op_store(ACTUATOR_BASE + 4 * ($urandom % 4), $urandom, 4'hF, $urandom % 31
+                        ));
+        end else if (roll < 90) begin
+          ops.push_back(op_csr_multi(33 + $urandom % 28, $urandom));
+        end else if (roll < 92 && interrupts) begin
+          ops.push_back(op_wfi());
+        end else begin
+          ops.push_back(op_alu(1 + $urandom % 30, $urandom, $urandom % 31, 1 + $urandom % 12));
+        end
+      end
+    endfunction
+
+    function void alu_program(ref seq_op_t ops[$], input int unsigned count);
+      for (int i = 0; i < count; i++)
+      ops.push_back(op_alu(1 + i % 30, 32'(i) * 32'h9E37_79B9, i % 7));
+    endfunction
+
+    `include "bya_tb_tests.svh"
+    `include "bya_tb_tests_devread.svh"
+    `include "bya_tb_tests_regs.svh"
+    `include "bya_tb_tests_campaign.svh"
+    `include "bya_tb_tests_reqpath.svh"
+    `include "bya_tb_tests_probe.svh"
 `ifndef BYA_NETLIST
-  `include "bya_tb_tests_closure.svh"
+    `include "bya_tb_tests_closure.svh"
 `else
-  task run_test_closure(string name, output bit found);
-    found = 1'b0;
-  endtask
+    task run_test_closure(string name, output bit found);
+      found = 1'b0;
+    endtask
 `endif
 
   endclass
@@ -987,18 +1001,18 @@ module bya_tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     void'($urandom(seed));
-    max_cycles         = 200_000;
-    first_commit_cycle = -1;
-    watch_commit_cycle = -1;
-    safe_state_cycle   = -1;
+    max_cycles          = 200_000;
+    first_commit_cycle  = -1;
+    watch_commit_cycle  = -1;
+    safe_state_cycle    = -1;
     restore_start_cycle = -1;
-    restore_end_cycle  = -1;
-    watch_instr        = '1;
-    cfg_delay          = DELAY_RESET;
-    cfg_interval       = INTERVAL_RESET;
-    cfg_watchdog       = WATCHDOG_RESET;
-    irq_request        = '0;
-    use_model          = 1'b0;
+    restore_end_cycle   = -1;
+    watch_instr         = '1;
+    cfg_delay           = DELAY_RESET;
+    cfg_interval        = INTERVAL_RESET;
+    cfg_watchdog        = WATCHDOG_RESET;
+    irq_request         = '0;
+    use_model           = 1'b0;
     $display("tb: test %s seed %0d", test_name, seed);
     apb_driver = new(apb_bus);
     env = new();

@@ -5,8 +5,8 @@
 module bya_tb_assert
   import bya_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     input bya_commit_beat_t pri_commit_i,
     input bya_fetch_req_t   pri_fetch_req_i,
@@ -19,40 +19,40 @@ module bya_tb_assert
     input bya_core_in_t     chk_core_in_i,
     input bya_restore_t     chk_restore_i,
 
-    input logic             awvalid_i,
-    input logic             awready_i,
-    input logic [31:0]      awaddr_i,
-    input logic [2:0]       awprot_i,
-    input logic [7:0]       awlen_i,
-    input logic [2:0]       awsize_i,
-    input logic [1:0]       awburst_i,
-    input logic             wvalid_i,
-    input logic             wready_i,
-    input logic [31:0]      wdata_i,
-    input logic [3:0]       wstrb_i,
-    input logic             wlast_i,
-    input logic             bvalid_i,
-    input logic             bready_i,
-    input logic             arvalid_i,
-    input logic             arready_i,
-    input logic [31:0]      araddr_i,
-    input logic [2:0]       arprot_i,
-    input logic [7:0]       arlen_i,
-    input logic [2:0]       arsize_i,
-    input logic [1:0]       arburst_i,
-    input logic             rvalid_i,
-    input logic             rready_i,
+    input logic        awvalid_i,
+    input logic        awready_i,
+    input logic [31:0] awaddr_i,
+    input logic [ 2:0] awprot_i,
+    input logic [ 7:0] awlen_i,
+    input logic [ 2:0] awsize_i,
+    input logic [ 1:0] awburst_i,
+    input logic        wvalid_i,
+    input logic        wready_i,
+    input logic [31:0] wdata_i,
+    input logic [ 3:0] wstrb_i,
+    input logic        wlast_i,
+    input logic        bvalid_i,
+    input logic        bready_i,
+    input logic        arvalid_i,
+    input logic        arready_i,
+    input logic [31:0] araddr_i,
+    input logic [ 2:0] arprot_i,
+    input logic [ 7:0] arlen_i,
+    input logic [ 2:0] arsize_i,
+    input logic [ 1:0] arburst_i,
+    input logic        rvalid_i,
+    input logic        rready_i,
 
-    input logic             psel_i,
-    input logic             penable_i,
-    input logic             pwrite_i,
-    input logic [11:0]      paddr_i,
-    input logic [31:0]      pwdata_i,
-    input logic             pready_i,
-    input logic             pslverr_i,
-    input logic [31:0]      prdata_i,
+    input logic        psel_i,
+    input logic        penable_i,
+    input logic        pwrite_i,
+    input logic [11:0] paddr_i,
+    input logic [31:0] pwdata_i,
+    input logic        pready_i,
+    input logic        pslverr_i,
+    input logic [31:0] prdata_i,
 
-    input logic             safe_state_i
+    input logic safe_state_i
 );
 
   int error_count;
@@ -67,13 +67,28 @@ module bya_tb_assert
   // ==========================================================================
   a_aw_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    awvalid_i && !awready_i |=> awvalid_i && $stable(awaddr_i) && $stable(awprot_i) &&
-    $stable(awlen_i) && $stable(awsize_i) && $stable(awburst_i))
+    awvalid_i && !awready_i |=> awvalid_i && $stable(
+      awaddr_i
+  ) && $stable(
+      awprot_i
+  ) && $stable(
+      awlen_i
+  ) && $stable(
+      awsize_i
+  ) && $stable(
+      awburst_i
+  ))
   else fail("AW valid dropped or payload changed before ready");
 
   a_w_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wvalid_i && !wready_i |=> wvalid_i && $stable(wdata_i) && $stable(wstrb_i) && $stable(wlast_i))
+    wvalid_i && !wready_i |=> wvalid_i && $stable(
+      wdata_i
+  ) && $stable(
+      wstrb_i
+  ) && $stable(
+      wlast_i
+  ))
   else fail("W valid dropped or payload changed before ready");
 
   a_aw_single :
@@ -86,8 +101,13 @@ module bya_tb_assert
   else fail("W beat without last");
 
   a_aw_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown(awvalid_i) && !$isunknown(wvalid_i) && !$isunknown(bready_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      awvalid_i
+  ) && !$isunknown(
+      wvalid_i
+  ) && !$isunknown(
+      bready_i
+  ))
   else fail("unknown write channel control");
 
   // ==========================================================================
@@ -95,8 +115,17 @@ module bya_tb_assert
   // ==========================================================================
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    arvalid_i && !arready_i |=> arvalid_i && $stable(araddr_i) && $stable(arprot_i) &&
-    $stable(arlen_i) && $stable(arsize_i) && $stable(arburst_i))
+    arvalid_i && !arready_i |=> arvalid_i && $stable(
+      araddr_i
+  ) && $stable(
+      arprot_i
+  ) && $stable(
+      arlen_i
+  ) && $stable(
+      arsize_i
+  ) && $stable(
+      arburst_i
+  ))
   else fail("AR valid dropped or payload changed before ready");
 
   a_ar_single :
@@ -106,8 +135,11 @@ module bya_tb_assert
   else fail("AR is not a single beat");
 
   a_ar_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown(arvalid_i) && !$isunknown(rready_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      arvalid_i
+  ) && !$isunknown(
+      rready_i
+  ))
   else fail("unknown read channel control");
 
   // ==========================================================================
@@ -135,19 +167,29 @@ module bya_tb_assert
   // APB target
   // ==========================================================================
   a_apb_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i |-> !$isunknown(pready_i) && !$isunknown(pslverr_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> !$isunknown(
+      pready_i
+  ) && !$isunknown(
+      pslverr_i
+  ))
   else fail("unknown APB response");
 
   a_apb_read_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i && pready_i && !pwrite_i && !pslverr_i |-> !$isunknown(prdata_i))
+    psel_i && penable_i && pready_i && !pwrite_i && !pslverr_i |-> !$isunknown(
+      prdata_i
+  ))
   else fail("unknown APB read data");
 
   a_apb_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && !penable_i |=> psel_i && penable_i && $stable(paddr_i) && $stable(pwrite_i) &&
-    $stable(pwdata_i))
+    psel_i && !penable_i |=> psel_i && penable_i && $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && $stable(
+      pwdata_i
+  ))
   else fail("APB access phase does not follow setup");
 
   // ==========================================================================
@@ -179,14 +221,18 @@ module bya_tb_assert
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pri_fetch_req_i.valid && !pri_core_in_i.fetch_ready |=>
     pri_core_in_i.halt || pri_restore_i.active ||
-    (pri_fetch_req_i.valid && $stable(pri_fetch_req_i.addr)))
+    (pri_fetch_req_i.valid && $stable(
+      pri_fetch_req_i.addr
+  )))
   else fail("primary fetch request dropped before ready");
 
   a_pri_data_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pri_data_req_i.valid && !pri_core_in_i.data_ready |=>
     pri_core_in_i.halt || pri_restore_i.active ||
-    (pri_data_req_i.valid && $stable(pri_data_req_i)))
+    (pri_data_req_i.valid && $stable(
+      pri_data_req_i
+  )))
   else fail("primary data request dropped before ready");
 
   // ==========================================================================
@@ -197,13 +243,11 @@ module bya_tb_assert
   else fail("safe state dropped before reset");
 
   a_safe_no_new_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    safe_state_i && !awvalid_i |=> !awvalid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_state_i && !awvalid_i |=> !awvalid_i)
   else fail("a write started in safe state");
 
   a_safe_no_new_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    safe_state_i && !arvalid_i |=> !arvalid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_state_i && !arvalid_i |=> !arvalid_i)
   else fail("a read started in safe state");
 
   a_safe_pri_halt :

@@ -8,80 +8,80 @@ package bya_tb_pkg;
   // ==========================================================================
   // Memory map of the testbench system
   // ==========================================================================
-  localparam logic [31:0] PROG_BASE    = 32'h8000_0000;
+  localparam logic [31:0] PROG_BASE = 32'h8000_0000;
   localparam logic [31:0] HANDLER_BASE = 32'h8001_0000;
-  localparam logic [31:0] DATA_BASE    = 32'h8010_0000;
-  localparam logic [31:0] SENSOR_BASE  = 32'h4000_0000;
+  localparam logic [31:0] DATA_BASE = 32'h8010_0000;
+  localparam logic [31:0] SENSOR_BASE = 32'h4000_0000;
   localparam logic [31:0] ACTUATOR_BASE = 32'h5000_0000;
 
   // Device registers: latched samples read without side effect, a sample
   // sequence FIFO that pops on a read anywhere in its window, and a status
   // that clears on read
-  localparam logic [31:0] LATCHED_BASE   = 32'h4000_0000;
-  localparam logic [31:0] LATCHED_MASK   = 32'hFFFF_F000;
-  localparam logic [31:0] SEQUENCE_BASE  = 32'h4000_1000;
+  localparam logic [31:0] LATCHED_BASE = 32'h4000_0000;
+  localparam logic [31:0] LATCHED_MASK = 32'hFFFF_F000;
+  localparam logic [31:0] SEQUENCE_BASE = 32'h4000_1000;
   localparam int unsigned SEQUENCE_BYTES = 256;
-  localparam logic [31:0] EVENTS_ADDR    = 32'h4000_1100;
-  localparam logic [31:0] SELECT_ADDR    = 32'h4000_1200;
-  localparam logic [31:0] RESULT_ADDR    = 32'h4000_1204;
-  localparam logic [31:0] SPEC_ENABLE    = 32'h0000_0001;
+  localparam logic [31:0] EVENTS_ADDR = 32'h4000_1100;
+  localparam logic [31:0] SELECT_ADDR = 32'h4000_1200;
+  localparam logic [31:0] RESULT_ADDR = 32'h4000_1204;
+  localparam logic [31:0] SPEC_ENABLE = 32'h0000_0001;
 
   localparam int unsigned HANDLER_LEN = 3;
 
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // ==========================================================================
   // Register offsets
   // ==========================================================================
-  localparam logic [11:0] REG_ID               = 12'h000;
-  localparam logic [11:0] REG_VERSION          = 12'h004;
-  localparam logic [11:0] REG_CTRL             = 12'h008;
-  localparam logic [11:0] REG_STATUS           = 12'h00C;
-  localparam logic [11:0] REG_DELAY            = 12'h010;
-  localparam logic [11:0] REG_INTERVAL         = 12'h014;
-  localparam logic [11:0] REG_DEV_BASE         = 12'h018;
-  localparam logic [11:0] REG_DEV_MASK         = 12'h01C;
-  localparam logic [11:0] REG_ACT_BASE         = 12'h020;
-  localparam logic [11:0] REG_ACT_MASK         = 12'h024;
-  localparam logic [11:0] REG_RETRY_BUDGET     = 12'h028;
-  localparam logic [11:0] REG_RETRY_WINDOW     = 12'h02C;
-  localparam logic [11:0] REG_WATCHDOG         = 12'h030;
-  localparam logic [11:0] REG_ECC_INJECT       = 12'h034;
-  localparam logic [11:0] REG_SPEC_BASE        = 12'h038;
-  localparam logic [11:0] REG_SPEC_MASK        = 12'h03C;
-  localparam logic [11:0] REG_ACTIVE_OFFSET    = 12'h040;
-  localparam logic [11:0] REG_FAULT_CAUSE      = 12'h080;
-  localparam logic [11:0] REG_FAULT_INSTR_IDX  = 12'h084;
-  localparam logic [11:0] REG_FAULT_PC         = 12'h088;
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_VERSION = 12'h004;
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h00C;
+  localparam logic [11:0] REG_DELAY = 12'h010;
+  localparam logic [11:0] REG_INTERVAL = 12'h014;
+  localparam logic [11:0] REG_DEV_BASE = 12'h018;
+  localparam logic [11:0] REG_DEV_MASK = 12'h01C;
+  localparam logic [11:0] REG_ACT_BASE = 12'h020;
+  localparam logic [11:0] REG_ACT_MASK = 12'h024;
+  localparam logic [11:0] REG_RETRY_BUDGET = 12'h028;
+  localparam logic [11:0] REG_RETRY_WINDOW = 12'h02C;
+  localparam logic [11:0] REG_WATCHDOG = 12'h030;
+  localparam logic [11:0] REG_ECC_INJECT = 12'h034;
+  localparam logic [11:0] REG_SPEC_BASE = 12'h038;
+  localparam logic [11:0] REG_SPEC_MASK = 12'h03C;
+  localparam logic [11:0] REG_ACTIVE_OFFSET = 12'h040;
+  localparam logic [11:0] REG_FAULT_CAUSE = 12'h080;
+  localparam logic [11:0] REG_FAULT_INSTR_IDX = 12'h084;
+  localparam logic [11:0] REG_FAULT_PC = 12'h088;
   localparam logic [11:0] REG_FAULT_PRI_SIG_LO = 12'h08C;
   localparam logic [11:0] REG_FAULT_PRI_SIG_HI = 12'h090;
   localparam logic [11:0] REG_FAULT_CHK_SIG_LO = 12'h094;
   localparam logic [11:0] REG_FAULT_CHK_SIG_HI = 12'h098;
-  localparam logic [11:0] REG_FAULT_CYCLE_LO   = 12'h09C;
-  localparam logic [11:0] REG_FAULT_CYCLE_HI   = 12'h0A0;
-  localparam logic [11:0] REG_WERR_ADDR        = 12'h0A4;
-  localparam logic [11:0] REG_CYCLES_LO        = 12'h0C0;
-  localparam logic [11:0] REG_CYCLES_HI        = 12'h0C4;
-  localparam logic [11:0] REG_STALL_CYCLES     = 12'h0C8;
+  localparam logic [11:0] REG_FAULT_CYCLE_LO = 12'h09C;
+  localparam logic [11:0] REG_FAULT_CYCLE_HI = 12'h0A0;
+  localparam logic [11:0] REG_WERR_ADDR = 12'h0A4;
+  localparam logic [11:0] REG_CYCLES_LO = 12'h0C0;
+  localparam logic [11:0] REG_CYCLES_HI = 12'h0C4;
+  localparam logic [11:0] REG_STALL_CYCLES = 12'h0C8;
   localparam logic [11:0] REG_CONFIRMED_EPOCHS = 12'h0CC;
-  localparam logic [11:0] REG_ROLLBACKS        = 12'h0D0;
-  localparam logic [11:0] REG_ECC_CORRECTED    = 12'h0D4;
-  localparam logic [11:0] REG_REPLAY_DIFFS     = 12'h0D8;
+  localparam logic [11:0] REG_ROLLBACKS = 12'h0D0;
+  localparam logic [11:0] REG_ECC_CORRECTED = 12'h0D4;
+  localparam logic [11:0] REG_REPLAY_DIFFS = 12'h0D8;
 
-  localparam logic [31:0] CTRL_APPLY        = 32'h1;
-  localparam logic [31:0] CTRL_CLR_FAULT    = 32'h2;
+  localparam logic [31:0] CTRL_APPLY = 32'h1;
+  localparam logic [31:0] CTRL_CLR_FAULT = 32'h2;
   localparam logic [31:0] CTRL_CLR_COUNTERS = 32'h4;
-  localparam logic [31:0] CTRL_CLR_WERR     = 32'h8;
+  localparam logic [31:0] CTRL_CLR_WERR = 32'h8;
 
-  localparam int unsigned STATUS_SAFE_STATE    = 0;
-  localparam int unsigned STATUS_RECOVERY      = 1;
-  localparam int unsigned STATUS_REPLAY        = 2;
+  localparam int unsigned STATUS_SAFE_STATE = 0;
+  localparam int unsigned STATUS_RECOVERY = 1;
+  localparam int unsigned STATUS_REPLAY = 2;
   localparam int unsigned STATUS_APPLY_PENDING = 3;
-  localparam int unsigned STATUS_FAULT_VALID   = 4;
-  localparam int unsigned STATUS_WRITE_ERROR   = 5;
-  localparam int unsigned STATUS_IDLE          = 6;
-  localparam int unsigned STATUS_REPLAY_DIFF   = 7;
+  localparam int unsigned STATUS_FAULT_VALID = 4;
+  localparam int unsigned STATUS_WRITE_ERROR = 5;
+  localparam int unsigned STATUS_IDLE = 6;
+  localparam int unsigned STATUS_REPLAY_DIFF = 7;
 
   // ==========================================================================
   // Operations of the sequence core
@@ -111,54 +111,110 @@ package bya_tb_pkg;
   function automatic seq_op_t op_alu(int unsigned rd, logic [31:0] imm, int unsigned src = 0,
                                      int unsigned gap = 0);
     seq_op_t op;
-    op = '{kind: OP_ALU, rd: 7'(rd), src: 7'(src), imm: imm, addr: '0, size: 2'd2, wstrb: '0,
-           gap: gap};
+    op = '{
+        kind: OP_ALU,
+        rd: 7'(rd),
+        src: 7'(src),
+        imm: imm,
+        addr: '0,
+        size: 2'd2,
+        wstrb: '0,
+        gap: gap
+    };
     return op;
   endfunction
 
   function automatic seq_op_t op_load(int unsigned rd, logic [31:0] addr, logic [1:0] size = 2'd2,
                                       int unsigned gap = 0);
     seq_op_t op;
-    op = '{kind: OP_LOAD, rd: 7'(rd), src: 7'd0, imm: '0, addr: addr, size: size, wstrb: '0,
-           gap: gap};
+    op = '{
+        kind: OP_LOAD,
+        rd: 7'(rd),
+        src: 7'd0,
+        imm: '0,
+        addr: addr,
+        size: size,
+        wstrb: '0,
+        gap: gap
+    };
     return op;
   endfunction
 
   function automatic seq_op_t op_store(logic [31:0] addr, logic [31:0] imm, logic [3:0] wstrb,
                                        int unsigned src = 0, int unsigned gap = 0);
     seq_op_t op;
-    op = '{kind: OP_STORE, rd: 7'd0, src: 7'(src), imm: imm, addr: addr, size: 2'd2,
-           wstrb: wstrb, gap: gap};
+    op = '{
+        kind: OP_STORE,
+        rd: 7'd0,
+        src: 7'(src),
+        imm: imm,
+        addr: addr,
+        size: 2'd2,
+        wstrb: wstrb,
+        gap: gap
+    };
     return op;
   endfunction
 
   function automatic seq_op_t op_wfi(int unsigned gap = 0);
     seq_op_t op;
-    op = '{kind: OP_WFI, rd: 7'd0, src: 7'd0, imm: '0, addr: '0, size: 2'd2, wstrb: '0, gap: gap};
+    op = '{
+        kind: OP_WFI,
+        rd: 7'd0,
+        src: 7'd0,
+        imm: '0,
+        addr: '0,
+        size: 2'd2,
+        wstrb: '0,
+        gap: gap
+    };
     return op;
   endfunction
 
   function automatic seq_op_t op_irq_enable(int unsigned gap = 0);
     seq_op_t op;
-    op = '{kind: OP_IRQ_ENABLE, rd: 7'(IMG_MSTATUS), src: 7'd0, imm: 32'h8, addr: '0,
-           size: 2'd2, wstrb: '0, gap: gap};
+    op = '{
+        kind: OP_IRQ_ENABLE,
+        rd: 7'(IMG_MSTATUS),
+        src: 7'd0,
+        imm: 32'h8,
+        addr: '0,
+        size: 2'd2,
+        wstrb: '0,
+        gap: gap
+    };
     return op;
   endfunction
 
   // WFI that is skipped while x[src] is not zero, as in while (!flag) wfi
   function automatic seq_op_t op_wfi_unless(int unsigned src, int unsigned gap = 0);
     seq_op_t op;
-    op = '{kind: OP_WFI, rd: 7'd0, src: 7'(src), imm: '0, addr: '0, size: 2'd2, wstrb: '0,
-           gap: gap};
+    op = '{
+        kind: OP_WFI,
+        rd: 7'd0,
+        src: 7'(src),
+        imm: '0,
+        addr: '0,
+        size: 2'd2,
+        wstrb: '0,
+        gap: gap
+    };
     return op;
   endfunction
 
   // Writes rd, rd+1 and rd+2 in three beats of one instruction
-  function automatic seq_op_t op_csr_multi(int unsigned rd, logic [31:0] imm,
-                                           int unsigned gap = 0);
+  function automatic seq_op_t op_csr_multi(int unsigned rd, logic [31:0] imm, int unsigned gap = 0);
     seq_op_t op;
-    op = '{kind: OP_CSR_MULTI, rd: 7'(rd), src: 7'd0, imm: imm, addr: '0, size: 2'd2,
-           wstrb: '0, gap: gap};
+    op = '{
+        kind: OP_CSR_MULTI,
+        rd: 7'(rd),
+        src: 7'd0,
+        imm: imm,
+        addr: '0,
+        size: 2'd2,
+        wstrb: '0,
+        gap: gap
+    };
     return op;
   endfunction
 

@@ -4,12 +4,14 @@
 
 module bya_core_model_smoke;
   import bya_pkg::*;
+  import bya_core_model_pkg::*;
 
   // ==========================================================================
   // Settings
   // ==========================================================================
   localparam int unsigned CYCLE_LIMIT = 400_000;
   localparam int unsigned DELAY = 8;
+  localparam logic [11:0] CSR_MEPC = 12'h341;
 
   string            test_name;
   string            program_name;
@@ -368,6 +370,133 @@ module bya_core_model_smoke;
   end
 
   // ==========================================================================
+  // Corruption points taken from the trace
+  // ==========================================================================
+  function automatic bit record_writes(int unsigned position, logic [IMAGE_IDX_W-1:0] word);
+    int unsigned first;
+    first = u_primary.trace[position].write_first;
+    for (
+        int unsigned write = first; write < first + u_primary.trace[position].write_count; write++
+    ) begin
+      if (u_primary.write_index[write] == word) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Image words whose value reaches the record's commit beats
+  function automatic logic [IMAGE_WORDS-1:0] read_words(int unsigned position);
+    logic [IMAGE_WORDS-1:0] words;
+    logic [           31:0] insn;
+    logic [            4:0] rd;
+    logic [            4:0] rs1;
+    logic [            4:0] rs2;
+    logic [            4:0] rs3;
+    logic [            6:0] funct7;
+    logic [IMAGE_IDX_W-1:0] result;
+    bit                     csr_access;
+    words  = '0;
+    insn   = u_primary.trace[position].insn;
+    rd     = insn[11:7];
+    rs1    = insn[19:15];
+    rs2    = insn[24:20];
+    rs3    = insn[31:27];
+    funct7 = insn[31:25];
+    if (u_primary.trace[position].trap) return words;
+
+    case (insn[6:0])
+      OPCODE_STORE_FP: words[f_index(rs2)] = 1'b1;
+      OPCODE_MADD, OPCODE_MSUB, OPCODE_NMSUB, OPCODE_NMADD: begin
+        if (record_writes(position, f_index(rd))) begin
+          words[f_index(rs1)] = 1'b1;
+          words[f_index(rs2)] = 1'b1;
+          words[f_index(rs3)] = 1'b1;
+        end
+      end
+      OPCODE_OP_FP: begin
+        result = funct7 inside {7'h50, 7'h60, 7'h70} ? x_index(rd) : f_index(rd);
+        if (result != 0 && record_writes(position, result)) begin
+          case (funct7)
+            7'h68, 7'h78: ;
+            7'h2C, 7'h60, 7'h70: words[f_index(rs1)] = 1'b1;
+            default: begin
+              words[f_index(rs1)] = 1'b1;
+              words[f_index(rs2)] = 1'b1;
+            end
+          endcase
+        end
+      end
+      OPCODE_SYSTEM: begin
+        csr_access = insn[14:12] != 3'd0 && insn[14:12] != 3'd4;
+        if (insn == MRET_WORD) begin
+          words[IMG_MEPC] = 1'b1;
+        end else if (csr_access && insn[31:20] == CSR_MEPC && rd != 0) begin
+          words[IMG_MEPC] = record_writes(position, x_index(rd));
+        end
+      end
+      default: ;
+    endcase
+    return words;
+  endfunction
+
+  // Spreads a seed over 32 bits, so that neighbouring seeds pick far apart
+  function automatic int unsigned mix(int unsigned value);
+    value = value ^ (value >> 16);
+    value = value * 32'h7FEB_352D;
+    value = value ^ (value >> 15);
+    value = value * 32'h846C_A68B;
+    return value ^ (value >> 16);
+  endfunction
+
+  // A read of an f register or of mepc, chosen by the seed, and a corruption
+  // point between that word's last write and the read. A point before the
+  // last write would be masked by the overwrite, so each word keeps the first
+  // record from which a corruption survives.
+  function automatic void pick_read_corruption(string kind);
+    int unsigned                   survive_from  [IMAGE_WORDS];
+    int unsigned                   read_at       [          $];
+    int unsigned                   read_index    [          $];
+    int unsigned                   first_at      [          $];
+    logic        [IMAGE_WORDS-1:0] wanted;
+    logic        [IMAGE_WORDS-1:0] words;
+    int unsigned                   choice;
+    int unsigned                   read_position;
+
+    wanted = '0;
+    if (kind == "mepc_read") begin
+      wanted[IMG_MEPC] = 1'b1;
+    end else begin
+      for (int unsigned number = 0; number < 32; number++) wanted[f_index(5'(number))] = 1'b1;
+    end
+    foreach (survive_from[word]) survive_from[word] = 1;
+    for (int unsigned position = 0; position < u_primary.trace_size; position++) begin
+      words = read_words(position) & wanted;
+      for (int unsigned word = 0; word < IMAGE_WORDS; word++) begin
+        if (words[word]) begin
+          read_at.push_back(position);
+          read_index.push_back(word);
+          first_at.push_back(survive_from[word]);
+        end
+      end
+      for (
+          int unsigned write = u_primary.trace[position].write_first;
+          write < u_primary.trace[position].write_first + u_primary.trace[position].write_count;
+          write++
+      ) begin
+        survive_from[u_primary.write_index[write]] = position + 1;
+      end
+    end
+    if (read_at.size() == 0) $fatal(1, "%s holds no read of the word to corrupt", program_name);
+
+    choice = mix(seed) % unsigned'(read_at.size());
+    corrupt_index = read_index[choice];
+    read_position = read_at[choice];
+    corrupt_at = first_at[choice] +
+        mix(seed ^ 32'h9E37_79B9) % (read_position - first_at[choice] + 1);
+    $display("smoke %s: image word %0d corrupted at record %0d, read at record %0d of %0d reads",
+             program_name, corrupt_index, corrupt_at, read_position, read_at.size());
+  endfunction
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -415,14 +544,8 @@ module bya_core_model_smoke;
         program_name = "pitch_irq";
         corrupt_at   = 5020;
       end
-      "main_corrupt_freg": begin
-        corrupt_at    = 2000;
-        corrupt_index = 47;
-      end
-      "main_corrupt_mepc": begin
-        corrupt_at    = 1180;
-        corrupt_index = 73;
-      end
+      "main_corrupt_freg": corrupt_kind = "f_read";
+      "main_corrupt_mepc": corrupt_kind = "mepc_read";
       "main_corrupt_commit": begin
         corrupt_at   = 1000;
         corrupt_kind = "commit";
@@ -506,6 +629,7 @@ module bya_core_model_smoke;
     u_checker.expect_access_fault = inject_error != 0 && !expect_model_errors;
     u_primary.expect_errors       = expect_model_errors;
     u_checker.expect_errors       = expect_model_errors;
+    if (corrupt_kind == "f_read" || corrupt_kind == "mepc_read") pick_read_corruption(corrupt_kind);
     if (corrupt_at != 0) begin
       case (corrupt_kind)
         "commit": u_primary.corrupt_commit(corrupt_at, 32'h0000_0100);

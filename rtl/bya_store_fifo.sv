@@ -418,6 +418,7 @@ module bya_store_fifo
   bya_store_fifo_read u_read (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i),
       .active_i           (active_q),
       .flush_i            (flush),
       .safe_state_i       (safe_state),

@@ -97,6 +97,7 @@ module bya_store_fifo_chk
     input logic                                                            replay,
     input logic                                                            spec_q,
     input logic               [$clog2(READ_OUTSTANDING+1)-1:0]             fetch_owed_q,
+    input logic                                                            read_head_local,
     input logic                                                            checker_ok_q
 );
 
@@ -558,6 +559,28 @@ module bya_store_fifo_chk
       request_device
   ));
 
+  // ==========================================================================
+  // Device-class fetches
+  // ==========================================================================
+  logic ar_in_dev;
+  logic ar_in_act;
+
+  assign ar_in_dev = in_region(axi_araddr_o, cfg_i.dev_base, cfg_i.dev_mask);
+  assign ar_in_act = in_region(axi_araddr_o, cfg_i.act_base, cfg_i.act_mask);
+
+  a_fetch_device_not_on_ar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_arvalid_o && axi_arprot_o[2] |-> !ar_in_dev && !ar_in_act);
+
+  // A local fetch fault takes no R beat and answers zero data
+  a_local_no_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_head_local |-> !axi_rready_o);
+
+  a_local_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_stg_bundle_d_o.fetch_rsp_valid && read_head_local |->
+      mem_stg_bundle_d_o.fetch_rsp_err && mem_stg_bundle_d_o.fetch_rsp_data == '0);
+
 endmodule
 
 bind bya_store_fifo bya_store_fifo_chk #(
@@ -646,5 +669,6 @@ bind bya_store_fifo bya_store_fifo_chk #(
     .replay                 (replay),
     .spec_q                 (spec_q),
     .fetch_owed_q           (u_read.fetch_owed_q),
+    .read_head_local        (u_read.head_local),
     .checker_ok_q           (checker_ok_q)
 );

@@ -248,6 +248,15 @@ module bya_store_fifo_tb
     longint        closed_at;
   } epoch_t;
 
+  // A device-class fetch is answered locally, after every read that was on
+  // AR before its acceptance
+  typedef struct {
+    logic [31:0] addr;
+    bit          device;
+    longint      accepted;
+    longint      reads_before;
+  } fetch_expect_t;
+
   logic               [31:0] arch_mem           [logic [29:0]];
   logic               [31:0] confirmed_mem      [logic [29:0]];
   pending_t                  pending            [$];
@@ -258,8 +267,12 @@ module bya_store_fifo_tb
   int                        ref_count;
   int                        count_history      [2];
   int unsigned               data_outstanding;
-  logic               [31:0] fetch_expected     [$];
+  fetch_expect_t             fetch_expected     [$];
   int unsigned               fetch_responses;
+  int unsigned               fetch_faults;
+  longint                    fetch_latency;
+  longint                    ar_handshakes;
+  longint                    r_handshakes;
   int unsigned               done_count;
   logic               [31:0] last_done_data;
   int unsigned               fault_count;
@@ -283,6 +296,11 @@ module bya_store_fifo_tb
   bya_devread_alloc_t        last_alloc;
   bya_devread_alloc_t        last_replay;
   logic               [ 2:0] last_device_arsize;
+
+  function automatic bit device_class(logic [31:0] addr);
+    return in_region(addr, cfg.dev_base, cfg.dev_mask) ||
+        in_region(addr, cfg.act_base, cfg.act_mask);
+  endfunction
 
   function automatic logic [31:0] arch_read(logic [31:0] addr);
     return arch_mem.exists(addr[31:2]) ? arch_mem[addr[31:2]] : init_word(addr[31:2]);
@@ -318,6 +336,8 @@ module bya_store_fifo_tb
       pri_idx <= '0;
       commit  <= '0;
       ref_device_busy = 0;
+      // Reads open at a reset are abandoned
+      r_handshakes    = ar_handshakes;
     end else begin
       cycle++;
       if (cycle > WATCHDOG_CYCLES) begin
@@ -359,13 +379,43 @@ module bya_store_fifo_tb
         if (fetch_expected.size() == 0) begin
           fail("fetch response without a request");
         end else begin
+          fetch_expect_t expect_fetch;
           logic [31:0] addr;
-          addr = fetch_expected.pop_front();
-          if (pri_in_q.fetch_rsp_err != is_err(addr)) fail($sformatf("fetch %h err flag", addr));
-          if (!is_err(addr) && pri_in_q.fetch_rsp_data != init_word(addr[31:2])) begin
-            fail($sformatf("fetch %h data %h", addr, pri_in_q.fetch_rsp_data));
+          expect_fetch = fetch_expected.pop_front();
+          addr = expect_fetch.addr;
+          if (expect_fetch.device) begin
+            fetch_faults++;
+            fetch_latency = cycle - expect_fetch.accepted;
+            if (!pri_in_q.fetch_rsp_err || pri_in_q.fetch_rsp_data != '0) begin
+              fail($sformatf(
+                   "device-class fetch %h answered err %0d data %h",
+                   addr,
+                   pri_in_q.fetch_rsp_err,
+                   pri_in_q.fetch_rsp_data
+                   ));
+            end
+            if (cycle <= expect_fetch.accepted) fail($sformatf("fetch %h answered at once", addr));
+            if (r_handshakes < expect_fetch.reads_before) begin
+              fail($sformatf(
+                   "device-class fetch %h answered ahead of %0d older reads",
+                   addr,
+                   expect_fetch.reads_before - r_handshakes
+                   ));
+            end
+          end else begin
+            if (pri_in_q.fetch_rsp_err != is_err(addr)) fail($sformatf("fetch %h err flag", addr));
+            if (!is_err(addr) && pri_in_q.fetch_rsp_data != init_word(addr[31:2])) begin
+              fail($sformatf("fetch %h data %h", addr, pri_in_q.fetch_rsp_data));
+            end
           end
         end
+      end
+
+      // Read channel handshakes, and no device-class fetch on AR
+      if (arvalid && arready) ar_handshakes++;
+      if (rvalid && rready) r_handshakes++;
+      if (arvalid && arprot[2] && device_class(araddr)) begin
+        fail($sformatf("device-class fetch %h issued on AR", araddr));
       end
 
       // Requests taken by the unit
@@ -379,7 +429,8 @@ module bya_store_fifo_tb
       end
       if (fetch_req.valid && pri_in_q.fetch_ready && !ctl_halt_both && !ctl_safe_state &&
           !ctl_flush) begin
-        fetch_expected.push_back(fetch_req.addr);
+        fetch_expected.push_back('{addr: fetch_req.addr, device: device_class(fetch_req.addr),
+                                 accepted: cycle, reads_before: ar_handshakes});
       end
 
       // Epoch events
@@ -719,11 +770,16 @@ module bya_store_fifo_tb
   // ==========================================================================
   // Fetch stream
   // ==========================================================================
-  bit          fetch_enable;
-  int unsigned fetch_percent;
-  int unsigned fetch_err_percent;
+  bit                 fetch_enable;
+  int unsigned        fetch_percent;
+  int unsigned        fetch_err_percent;
+  int unsigned        fetch_dev_percent;
+  logic        [31:0] fetch_script      [$];
 
-  bit          fetch_taken;
+  bit                 fetch_taken;
+
+  // Stray fetch targets in both regions
+  localparam logic [31:0] DEVICE_FETCH_ADDR[4] = '{DEV_STATUS, DEV_SCRATCH, ACT_CMD, ACT_STATE};
 
   // A request stays on the port until the cycle in which it is taken
   always @(negedge clk) begin
@@ -732,12 +788,18 @@ module bya_store_fifo_tb
       fetch_taken = 0;
     end else begin
       if (fetch_taken || pri_in_q.halt) fetch_req = '0;
-      if (!fetch_req.valid && fetch_enable && !pri_in_q.halt && $urandom_range(
+      if (!fetch_req.valid && !pri_in_q.halt && fetch_script.size() > 0) begin
+        fetch_req.valid = 1'b1;
+        fetch_req.addr  = fetch_script.pop_front();
+      end else if (!fetch_req.valid && fetch_enable && !pri_in_q.halt && $urandom_range(
               99
           ) < fetch_percent) begin
         fetch_req.valid = 1'b1;
         fetch_req.addr = ($urandom_range(99) < fetch_err_percent) ?
             ERR_BASE + {$urandom_range(255), 2'b00} : CODE_BASE + {$urandom_range(4095), 2'b00};
+        if (fetch_dev_percent != 0 && $urandom_range(99) < fetch_dev_percent) begin
+          fetch_req.addr = DEVICE_FETCH_ADDR[$urandom_range(3)];
+        end
       end
       fetch_taken = fetch_req.valid && pri_in_q.fetch_ready;
     end
@@ -761,7 +823,8 @@ module bya_store_fifo_tb
     ticks(2);
     guard = 0;
     while (open_epoch.instructions > 0 || closed.size() > 0 || status.count != 0 ||
-           expected_writes.size() > 0 || fetch_expected.size() > 0 || !u_axi.idle()) begin
+           expected_writes.size() > 0 || fetch_expected.size() > 0 || fetch_script.size() > 0 ||
+           fetch_req.valid || !u_axi.idle()) begin
       if (open_epoch.instructions > 0 && close_requests == 0) close_requests++;
       if (closed.size() > 0 && confirm_requests == 0) confirm_requests++;
       tick();
@@ -1503,6 +1566,253 @@ module bya_store_fifo_tb
     drain_and_check();
   endtask
 
+  // A held read that the apply moves out of the window becomes a checked
+  // read. The checker's request came during the hold and is not presented
+  // again, so it must already count.
+  task automatic test_apply_reclassify();
+    longint      release_at;
+    int unsigned alloc_before;
+    int unsigned done_before;
+
+    // Accepted under the hold, checker request during the hold
+    set_window(DEV_SCRATCH);
+    core_alu();
+    confirm_all();
+    apply_hold   = 1'b1;
+    alloc_before = alloc_count;
+    done_before  = done_count;
+    fork
+      core_load(DEV_SCRATCH, 2'd2);
+      begin
+        ticks(cfg.delay + DEVREQ_MARGIN + 10);
+        if (checker_open) fail("checker never presented its request");
+        if (alloc_count != alloc_before) fail("held request reached AR");
+        if (fault_count != 0) fail("fault while the request is held");
+        cfg.spec_en = 1'b0;
+        apply_hold  = 1'b0;
+        release_at  = monitor_cycle;
+      end
+    join
+    if (fault_count != 0) fail("held read reclassified as checked raised a fault");
+    if (done_count != done_before + 1) fail("held read reclassified as checked not issued");
+    if (accept_cycle + ar_latency > release_at + 3) begin
+      fail($sformatf(
+           "reclassified read issued %0d cycles after the release",
+           accept_cycle + ar_latency - release_at
+           ));
+    end
+    confirm_all();
+
+    // Waiting behind a device-class store when the hold rises
+    set_window(DEV_SCRATCH);
+    core_store(DEV_CTRL, 32'h0000_4321, 4'hF);
+    alloc_before = alloc_count;
+    done_before  = done_count;
+    fork
+      core_load(DEV_SCRATCH, 2'd2);
+      begin
+        ticks(cfg.delay + 4);
+        if (checker_open) fail("checker never presented its request");
+        if (alloc_count != alloc_before) fail("read issued ahead of the device store");
+        apply_hold = 1'b1;
+        ticks(DEVREQ_MARGIN + 4);
+        confirm_all();
+        ticks(4);
+        if (alloc_count != alloc_before) fail("held request reached AR");
+        cfg.spec_en = 1'b0;
+        apply_hold  = 1'b0;
+      end
+    join
+    if (fault_count != 0) fail("waiting read reclassified as checked raised a fault");
+    if (done_count != done_before + 1) fail("waiting read reclassified as checked not issued");
+    confirm_all();
+
+    // A differing checker request during the hold is a DEVREQ fault once the
+    // read is checked
+    set_window(DEV_SCRATCH);
+    core_alu();
+    confirm_all();
+    apply_hold      = 1'b1;
+    corrupt_checker = 1;
+    alloc_before    = alloc_count;
+    fork
+      core_load(DEV_SCRATCH, 2'd2);
+      begin
+        ticks(cfg.delay + 6);
+        if (fault_count != 0) fail("fault while the request is held");
+        cfg.spec_en = 1'b0;
+        apply_hold  = 1'b0;
+        wait_for_fault(cfg.delay + DEVREQ_MARGIN + 8);
+        if (fault_count != 1 || last_fault_cause != CAUSE_DEVREQ) fail("no DEVREQ fault");
+        if (alloc_count != alloc_before) fail("read issued after a differing checker request");
+        corrupt_checker = 0;
+        rollback(2);
+      end
+    join
+    drain_and_check();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Device-class fetches
+  // --------------------------------------------------------------------------
+  task automatic wait_fetches(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (fetch_script.size() > 0 || fetch_req.valid || fetch_expected.size() > 0) begin
+      tick();
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("%0d fetches unanswered", fetch_expected.size() + fetch_script.size()));
+        break;
+      end
+    end
+  endtask
+
+  // Answered as an access fault with no AR and no device read
+  task automatic test_fetch_device();
+    int unsigned reads_before;
+    reads_before = u_axi.reads_accepted;
+    fetch_script.push_back(DEV_STATUS);
+    wait_fetches(50);
+    if (fetch_faults != 1) fail($sformatf("%0d fetch faults, expected 1", fetch_faults));
+    if (u_axi.reads_accepted != reads_before) fail("device-class fetch reached AR");
+    if (device_read_seen(DEV_STATUS)) fail("device-class fetch read the device");
+    $display("LATENCY device-class fetch answer: %0d cycles", fetch_latency);
+
+    // The queue goes on with normal fetches
+    fetch_script.push_back(CODE_BASE + 32'h40);
+    fetch_script.push_back(DEV_SCRATCH);
+    fetch_script.push_back(CODE_BASE + 32'h44);
+    wait_fetches(50);
+    if (fetch_faults != 2) fail($sformatf("%0d fetch faults, expected 2", fetch_faults));
+    if (u_axi.reads_accepted != reads_before + 2) fail("normal fetches not issued on AR");
+    drain_and_check();
+  endtask
+
+  // Between two normal fetches with R held back, in order
+  task automatic test_fetch_device_order();
+    int unsigned reads_before;
+    rsp_percent   = 25;
+    latency_max   = 10;
+    ready_percent = 70;
+    reads_before  = u_axi.reads_accepted;
+    for (int i = 0; i < 24; i++) begin
+      fetch_script.push_back(CODE_BASE + {i[29:0], 3'b000});
+      fetch_script.push_back((i % 3 == 0) ? DEV_CTRL : DEV_SCRATCH + {i[29:0], 2'b00});
+      fetch_script.push_back(CODE_BASE + {i[29:0], 3'b100});
+    end
+    wait_fetches(3000);
+    if (fetch_faults != 24) fail($sformatf("%0d fetch faults, expected 24", fetch_faults));
+    if (u_axi.reads_accepted != reads_before + 48) begin
+      fail($sformatf("%0d fetches on AR, expected 48", u_axi.reads_accepted - reads_before));
+    end
+
+    // Back to back, and behind a full credit window
+    for (int i = 0; i < 4; i++) fetch_script.push_back(DEV_STATUS + {i[29:0], 2'b00});
+    for (int i = 0; i < 10; i++) fetch_script.push_back(CODE_BASE + {i[29:0], 2'b00});
+    for (int i = 0; i < 4; i++) fetch_script.push_back(ACT_STATE);
+    wait_fetches(3000);
+    if (fetch_faults != 32) fail($sformatf("%0d fetch faults, expected 32", fetch_faults));
+    drain_and_check();
+  endtask
+
+  // Between a load and a fetch on the single read ID
+  task automatic test_fetch_device_load();
+    rsp_percent = 40;
+    latency_max = 12;
+    for (int i = 0; i < 6; i++) begin
+      fork
+        core_load(DATA_BASE + {i[29:0], 2'b00}, 2'd2);
+        begin
+          while (data_outstanding == 0) tick();
+          fetch_script.push_back(DEV_SCRATCH);
+          fetch_script.push_back(CODE_BASE + {i[29:0], 2'b00});
+        end
+      join
+      wait_fetches(500);
+
+      // Fetch first, then the load
+      fetch_script.push_back(CODE_BASE + 32'h100);
+      fetch_script.push_back(ACT_CMD);
+      core_load(DATA_BASE + 32'h40 + {i[29:0], 2'b00}, 2'd2);
+      fetch_script.push_back(CODE_BASE + 32'h104);
+      wait_fetches(500);
+    end
+    if (fetch_faults != 12) fail($sformatf("%0d fetch faults, expected 12", fetch_faults));
+    if (device_read_seen(DEV_SCRATCH) || device_read_seen(ACT_CMD)) begin
+      fail("device-class fetch read the device");
+    end
+    drain_and_check();
+  endtask
+
+  // The actuator region, moved by a new configuration, and the word just
+  // past it
+  task automatic test_fetch_actuator();
+    logic [31:0] outside;
+    outside = ACT_CMD + 32'h0001_0000;
+    fetch_script.push_back(ACT_CMD);
+    fetch_script.push_back(outside);
+    wait_fetches(100);
+    if (fetch_faults != 1) fail($sformatf("%0d fetch faults, expected 1", fetch_faults));
+    if (device_read_seen(ACT_CMD)) fail("fetch read the actuator register");
+    if (!device_read_seen(outside)) fail("fetch outside the actuator region not issued");
+
+    cfg.act_base = 32'h6000_0000;
+    fetch_script.push_back(32'h6000_0020);
+    fetch_script.push_back(ACT_CMD + 8);
+    wait_fetches(100);
+    if (fetch_faults != 2) fail($sformatf("%0d fetch faults, expected 2", fetch_faults));
+    if (!device_read_seen(ACT_CMD + 8)) fail("fetch outside the moved region not issued");
+    cfg.act_base = CFG_RESET.act_base;
+    drain_and_check();
+  endtask
+
+  // A rollback's flush at each point of a local answer's life
+  task automatic test_fetch_device_flush();
+    rsp_percent = 50;
+    latency_max = 6;
+    for (int k = 0; k < 10; k++) begin
+      fetch_script.push_back(CODE_BASE + 32'h200);
+      fetch_script.push_back(DEV_STATUS);
+      fetch_script.push_back(CODE_BASE + 32'h204);
+      fetch_script.push_back(ACT_CMD);
+      ticks(k);
+      rollback(1);
+      fetch_script.delete();
+      fetch_script.push_back(DEV_SCRATCH);
+      fetch_script.push_back(CODE_BASE + 32'h208);
+      fetch_script.push_back(ACT_STATE);
+      fetch_script.push_back(CODE_BASE + 32'h20C);
+      wait_fetches(300);
+    end
+    if (fetch_faults < 20) fail($sformatf("%0d fetch faults, expected at least 20", fetch_faults));
+    if (device_read_seen(DEV_STATUS) || device_read_seen(DEV_SCRATCH)) begin
+      fail("device-class fetch read the device");
+    end
+    drain_and_check();
+  endtask
+
+  // Random traffic and rollbacks with stray device-class fetches
+  task automatic test_fetch_random();
+    bit core_done;
+    random_setup();
+    fetch_dev_percent = 15;
+    core_done = 0;
+    fork
+      begin
+        for (int i = 0; i < 1500; i++) random_op(12);
+        core_done = 1;
+      end
+      while (!core_done) begin
+        ticks(150 + $urandom_range(300));
+        if (!core_done) rollback(1 + $urandom_range(3));
+      end
+    join
+    auto_epochs = 0;
+    drain_and_check();
+    if (fetch_faults == 0) fail("no device-class fetch answered");
+  endtask
+
   // Safe state: started transfers complete, no new one starts
   task automatic test_safe_state();
     int unsigned applied;
@@ -1568,6 +1878,7 @@ module bya_store_fifo_tb
     closed.delete();
     allocs.delete();
     fetch_expected.delete();
+    fetch_script.delete();
     open_epoch       = '{id: '0, instructions: 0, closed_at: 0};
     confirmed_idx    = 0;
     close_requests   = 0;
@@ -1629,6 +1940,13 @@ module bya_store_fifo_tb
       "checked_confirm":    test_checked_confirm();
       "apply_hold":         test_apply_hold();
       "replay_miss":        test_replay_miss();
+      "apply_reclassify":   test_apply_reclassify();
+      "fetch_device":       test_fetch_device();
+      "fetch_device_order": test_fetch_device_order();
+      "fetch_device_load":  test_fetch_device_load();
+      "fetch_actuator":     test_fetch_actuator();
+      "fetch_device_flush": test_fetch_device_flush();
+      "fetch_random":       test_fetch_random();
       "random_traffic":     test_random_traffic();
       "random_rollback":    test_random_rollback();
       "reset_traffic":      test_reset_traffic();
@@ -1667,6 +1985,7 @@ module bya_store_fifo_tb
     fetch_enable      = 0;
     fetch_percent     = 30;
     fetch_err_percent = 0;
+    fetch_dev_percent = 0;
     open_epoch        = '{id: '0, instructions: 0, closed_at: 0};
     min_store_to_load = 1000;
     last_store_commit = -1000;
@@ -1685,8 +2004,9 @@ module bya_store_fifo_tb
     run_test(test_name);
     ticks(5);
 
-    $display("%0d cycles, %0d loads checked, %0d writes, %0d fetches, %0d rollbacks", cycle,
-             loads_checked, u_axi.writes_applied, fetch_responses, flush_count);
+    $display(
+        "%0d cycles, %0d loads checked, %0d writes, %0d fetches, %0d fetch faults, %0d rollbacks",
+        cycle, loads_checked, u_axi.writes_applied, fetch_responses, fetch_faults, flush_count);
     if (errors == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s", test_name);
     $finish;

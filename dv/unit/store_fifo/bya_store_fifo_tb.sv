@@ -1591,11 +1591,11 @@ module bya_store_fifo_tb
         cfg.spec_en = 1'b0;
         apply_hold  = 1'b0;
         release_at  = monitor_cycle;
+        await_reclassified(done_before);
       end
     join
-    if (fault_count != 0) fail("held read reclassified as checked raised a fault");
     if (done_count != done_before + 1) fail("held read reclassified as checked not issued");
-    if (accept_cycle + ar_latency > release_at + 3) begin
+    else if (accept_cycle + ar_latency > release_at + 3) begin
       fail($sformatf(
            "reclassified read issued %0d cycles after the release",
            accept_cycle + ar_latency - release_at
@@ -1621,14 +1621,15 @@ module bya_store_fifo_tb
         if (alloc_count != alloc_before) fail("held request reached AR");
         cfg.spec_en = 1'b0;
         apply_hold  = 1'b0;
+        await_reclassified(done_before);
       end
     join
-    if (fault_count != 0) fail("waiting read reclassified as checked raised a fault");
     if (done_count != done_before + 1) fail("waiting read reclassified as checked not issued");
     confirm_all();
 
     // A differing checker request during the hold is a DEVREQ fault once the
     // read is checked
+    if (fault_count != 0) return;
     set_window(DEV_SCRATCH);
     core_alu();
     confirm_all();
@@ -1650,6 +1651,19 @@ module bya_store_fifo_tb
       end
     join
     drain_and_check();
+  endtask
+
+  // The read must leave without a fault. A fault is rolled back, so the core
+  // model does not wait forever.
+  task automatic await_reclassified(int unsigned done_before);
+    for (int i = 0; i < cfg.delay + DEVREQ_MARGIN + 8; i++) begin
+      if (done_count != done_before || fault_count != 0) break;
+      tick();
+    end
+    if (fault_count != 0) begin
+      fail($sformatf("fault cause %0d for a held read reclassified as checked", last_fault_cause));
+      rollback(2);
+    end
   endtask
 
   // --------------------------------------------------------------------------

@@ -346,7 +346,15 @@ module bya_tb;
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .pri_commit_i     (pri_commit),
+      .pri_fetch_req_i  (pri_fetch_req),
+      .pri_data_req_i   (pri_data_req),
+      .pri_core_in_i    (pri_core_in),
+      .pri_restore_i    (pri_restore),
       .chk_commit_i     (chk_commit),
+      .chk_fetch_req_i  (chk_fetch_req),
+      .chk_data_req_i   (chk_data_req),
+      .chk_core_in_i    (chk_core_in),
+      .chk_restore_i    (chk_restore),
       .close_i          (u_dut.sig_all_close_q),
       .flush_i          (u_dut.rcv_all_ctl_q.flush),
       .compare_i        (u_dut.sig_sync_chk_close_q.valid),
@@ -382,7 +390,6 @@ module bya_tb;
       .pslverr_i     (apb_pslverr),
       .safe_state_i  (safe_state),
       .close_i       (u_dut.sync_sig_close_d),
-      .log_high_water_i(u_dut.log_sync_high_water_q),
       .cfg_i         (u_dut.rcv_all_cfg_q)
   );
 

@@ -299,7 +299,9 @@ The findings of every reading and of the models are listed in the following tabl
      - medium
      - A device-class fetch is never issued. It is answered in order as an
        access fault (specification section 5.1).
-     - Store FIFO unit tests of device-class fetches.
+     - Store FIFO unit tests ``fetch_device``, ``fetch_device_order``,
+       ``fetch_device_load``, ``fetch_actuator``, ``fetch_device_flush``
+       and ``fetch_random``.
    * - V-6
      - Nothing said whether an epoch close ends a span. Clearing spans at a
        primary's age close without a beat would cut the two cores' spans at
@@ -319,8 +321,9 @@ The findings of every reading and of the models are listed in the following tabl
        checked read by the new regions would wait for a checker request that
        had already passed, and raise DEVREQ.
      - medium
-     - The checker's request is recorded from acceptance whatever the
-       load's class, and a reclassified checked read compares against the
-       record.
-     - Top-level test ``apply_device_read_life`` (three reads that became
-       checked), store FIFO unit test of a held read.
+     - None needed. The memory path records the checker's request while
+       the primary's request is held, whatever its class, and a
+       reclassified checked read is issued on that record.
+     - Store FIFO unit test ``apply_reclassify`` (which fails on a copy that
+       stops recording during the hold), top-level test
+       ``apply_device_read_life`` (three held reads that became checked).

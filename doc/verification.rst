@@ -14,9 +14,10 @@ checks, all on in every test:
 
 * the reference model, written from the Biya-DCLS Interface Specification,
   which checks every load, store, device read, release and rollback;
-* the signature monitor, which folds both commit streams with its own
-  bit-serial CRC-64 (section 4.2 of the specification) and checks both
-  signatures that the design compares at every checker close;
+* the signature monitor, which builds both cores' signature words from the
+  ports (each commit beat with the request folds of its span), folds them
+  with its own bit-serial CRC-64 (section 4.2 of the specification) and
+  checks both signatures that the design compares at every checker close;
 * the bound checker modules of every unit, with the property checkers of
   the stagger line, store FIFO and replay log that mirror the proofs of
   section 3;
@@ -144,9 +145,14 @@ The log's high-water points (``replay_log_high_water`` and
 ``close_high_water_log``) are reachable. Checked reads close their epochs,
 so only reads in the speculative window fill the log. The closure tests
 ``log_spec_fill_d8`` and ``log_spec_fill_d32`` issue 600 back-to-back reads
-in the window and reach both points. The close checker bounds the log's
-occupancy only from above, so it accepts a log high-water close where the
-design's own high-water flag is set and its bound allows it. The last run
+in the window and reach both points. The close checker counts the log's
+entries from the port events and frees them within the confirm window after
+each checker close, because no port shows the cycle of a confirmation. It
+accepts a log high-water close while the largest count it allows has reached
+192 entries, and fails an epoch that runs more than 3 cycles past the point
+where the smallest count reaches 192. In ``log_spec_fill_d8`` and
+``log_spec_fill_d32`` every high-water close came in the cycle the smallest
+count reached 192 (``make test``). The last run
 of ``make coverage`` hit 96 of the 99 points, with the three above waived.
 
 2.3 Failing tests

@@ -41,7 +41,9 @@ raise the safe-state (feathering) request.
   Biya-DCLS Interface Specification (section 3, Lockstep port).
 - Stagger line of 32 entries with a run-time D of 1 to 32 for the whole input
   bundle, including halt, readies and interrupts.
-- CRC-64 signature per core of every commit beat, a three-entry sync-point
+- CRC-64 signature per core of every commit beat, folded with the data
+  requests and fetch addresses the core accepted since its previous beat, so
+  an upset in a request path alone is found too. A three-entry sync-point
   FIFO and compare, with confirm events blocked from a mismatch until the
   restore ends.
 - Epochs of 16 to 65,536 instructions, closed on count, age, eight stores,
@@ -49,7 +51,9 @@ raise the safe-state (feathering) request.
   points. At most three epochs are unconfirmed.
 - 64-entry store checkpoint FIFO with two-cycle youngest-first forwarding and
   byte-strobe merge, in-order drain of confirmed stores on AXI4, and
-  device-class loads ordered behind older device-class stores.
+  device-class loads ordered behind older device-class stores. A fetch from
+  the device or actuator region is answered as an access fault and never
+  issued.
 - Device reads in two classes: reads inside a run-time speculative-read
   window (side-effect-free registers) are issued at once, and every other
   device-class read is a checked read, issued only once its older
@@ -166,14 +170,11 @@ not detected. The list below gives each open item with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Request-path upset undetected | Found by reasoning, not tested. An upset in the primary's request path alone (the address or size a load presents, while its registers and its commit are correct) reads the wrong word. Both cores receive the same data and commit the same address, so the signatures match and the fault is not detected. The checker's requests are compared only for checked reads. |
 | Full proofs of the store FIFO and the replay log | Only bounded depths are claimed (`make formal`). `make formal-full` was not run this round and earlier runs were undecided, so the full proofs count as not proved. |
 | Mutants M06 and M11 | Survive and are not closed (dv/mutants/open.txt gives the reasons). Both are believed equivalent, but their miter proofs did not finish in 25 and 30 minutes. M19 and M25 are waived with reasons. |
 | Cover points out of reach | `replay_log_full`, `close_forced_devload_log` and `close_forced_store_wait` are waived in dv/coverage_waivers.txt, because the high-water marks of 48 store entries and 192 log entries close every non-empty epoch before a full FIFO or log can hold a request. |
-| Close checker and the replay log's high water | The close checker bounds the log's occupancy only from above, because frees follow confirmations it does not see. A log high-water close is therefore accepted where the design's own high-water flag is set and the bound allows it, so that trigger is checked less strictly than the others. |
-| Held reads after an apply | apply_device_read_life skips loads whose request spans an apply, so nothing checks when a held read is issued after the shadows load. |
-| Reference model lower bound | The end-of-test check of CONFIRMED_EPOCHS counts re-executed actuator stores again, so its lower bound can be too high for a rollback over actuator writes at a long interval; rb_mismatch_burst runs at interval 16 to avoid it. |
 | Timing margin at the replay log's full flag | The worst endpoint of the whole block is `u_replay_log.full_q`, from the primary's commit address through the difference logic and the tail adder. It meets the clock (+39.5 ps by ideal clocks), but an unrelated change in the store FIFO moved it by about 190 ps, so its margin is not robust. |
+| Close checker and the log's occupancy | No port shows the cycle in which an epoch is confirmed, so the close checker counts the replay log's entries as a range. A log high-water close is accepted while the largest possible count has reached 192 entries and required once the smallest has. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
 | Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |

@@ -101,6 +101,7 @@ test: test-build $(TOP_TESTS)
 	dv/scripts/run_tests.sh top-verilator $(TOP_TESTS) $(KNOWN) $(BUILD)/logs/top_vl $(JOBS) \
 	  "$(BUILD)/vl/bya_tb/Vbya_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" || rc=1; \
 	$(MAKE) --no-print-directory test-sim || rc=1; \
+	$(MAKE) --no-print-directory core-smoke || rc=1; \
 	exit $$rc
 
 test-build:

@@ -76,7 +76,7 @@ raise the safe-state (feathering) request.
 |------------------|--------------|
 | `make lint`      | Verilator -Wall and slang on the RTL, with and without the bound checkers; any slang warning outside two waived rules fails |
 | `make elab`      | Synthesis front end: no latch, loop, undriven or multiply driven net |
-| `make test`      | Unit and top-level tests on Verilator (random start state) and on the simulator (from X); `SEEDS=N` adds campaign seeds |
+| `make test`      | Unit and top-level tests and the core models' smoke tests on Verilator (random start state) and on the simulator (from X); `SEEDS=N` adds campaign seeds |
 | `make coverage`  | Line and branch coverage of the RTL (90 % each) and the test plan's cover points |
 | `make formal`    | SymbiYosys proofs at small sizes, each with its depth (`make formal-full` tries the unbounded proofs) |
 | `make mutants`   | The 30 deliberate one-line RTL faults of dv/mutants/mutants.tsv against their tests |

@@ -6,7 +6,8 @@ module bya_replay_log_replay_equiv
   import bya_pkg::*;
   import bya_replay_log_pkg::*;
 #(
-    parameter int unsigned PTR_W = 8
+    parameter int unsigned PTR_W = 8,
+    parameter string       ROW   = ""
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -116,16 +117,41 @@ module bya_replay_log_replay_equiv
       .halt_o(gate.halt_o)
   );
 
-  // ==========================================================================
-  // Miter
-  // ==========================================================================
-  logic init_q = 1'b1;
+  logic check;
 
-  always_ff @(posedge clk_i) init_q <= 1'b0;
+  bya_miter #(
+      .WIDTH($bits(replay_out_t))
+  ) u_miter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .gold_i (gold),
+      .gate_i (gate),
+      .check_o(check)
+  );
 
-  always_comb begin
-    if (init_q) assume (!rst_ni);
-    if (!init_q) assert (gold == gate);
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // M23 resets the wake flag high. The copies differ in that flag alone, and
+  // only while the kept wake lines are zero, so the lines presented are the
+  // same.
+  if (ROW == "M23") begin : g_m23
+    always_comb begin
+      if (check) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          assert (u_gate.slot_q[slot] == u_gold.slot_q[slot]);
+        end
+        assert (u_gate.fill_q == u_gold.fill_q);
+        assert (u_gate.inflight_q == u_gold.inflight_q);
+        assert (u_gate.inflight_ptr_q == u_gold.inflight_ptr_q);
+        assert (u_gate.fresh_q == u_gold.fresh_q);
+        assert (u_gate.req_q == u_gold.req_q);
+        assert (u_gate.wake_lines_q == u_gold.wake_lines_q);
+        if (u_gate.wake_valid_q != u_gold.wake_valid_q) begin
+          assert (u_gold.wake_lines_q == '0);
+        end
+      end
+    end
   end
 
 endmodule

@@ -4,7 +4,9 @@
 
 module bya_sync_ctrl_equiv
   import bya_pkg::*;
-(
+#(
+    parameter string ROW = ""
+) (
     input logic                            clk_i,
     input logic                            rst_ni,
     input bya_cfg_t                        cfg_i,
@@ -22,7 +24,6 @@ module bya_sync_ctrl_equiv
     input logic                            rcv_sync_apply_req_q_i,
     input logic             [ RETRY_W-1:0] rcv_budget_i,
     input logic             [WINDOW_W-1:0] rcv_window_i,
-    input logic                            rcv_pri_halt_i,
     input bya_fault_t                      rcv_sig_fault_i,
     input bya_fault_t                      rcv_sync_fault_i,
     input bya_fault_t                      rcv_mem_fault_i,
@@ -30,32 +31,6 @@ module bya_sync_ctrl_equiv
     input logic                            rcv_restore_done_i,
     input logic                            rcv_ecc_fatal_i
 );
-
-  // ==========================================================================
-  // Rollback control
-  // ==========================================================================
-  // The recovery sequencer with free inputs gives every control sequence that
-  // the block can present, and more.
-  bya_rollback_t rcv_sync_ctl_q_i;
-  bya_fault_t    unused_fault;
-  logic          unused_rollback;
-
-  bya_recovery_seq u_seq (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .cfg_budget_i             (rcv_budget_i),
-      .cfg_window_i             (rcv_window_i),
-      .pri_rcv_halt_q_i         (rcv_pri_halt_i),
-      .sig_rcv_fault_q_i        (rcv_sig_fault_i),
-      .sync_rcv_fault_q_i       (rcv_sync_fault_i),
-      .mem_rcv_fault_q_i        (rcv_mem_fault_i),
-      .sig_rcv_confirm_q_i      (rcv_confirm_i),
-      .ckpt_rcv_restore_done_q_i(rcv_restore_done_i),
-      .ckpt_rcv_ecc_fatal_q_i   (rcv_ecc_fatal_i),
-      .rcv_all_ctl_q_o          (rcv_sync_ctl_q_i),
-      .seq_regs_fault_d_o       (unused_fault),
-      .seq_regs_rollback_d_o    (unused_rollback)
-  );
 
   // ==========================================================================
   // Outputs of both copies
@@ -77,13 +52,21 @@ module bya_sync_ctrl_equiv
     logic            mem_apply_hold;
   } sync_out_t;
 
-  sync_out_t    gold;
-  sync_out_t    gate;
+  sync_out_t     gold;
+  sync_out_t     gate;
+  logic          check;
 
-  // The primary's halt is the registered halt of the controller, as in the
-  // stagger line, which resets its primary register to zero
-  bya_core_in_t pri_sync_core_in_i;
-  logic         pri_halt_q;
+  // ==========================================================================
+  // Primary halt and rollback control
+  // ==========================================================================
+  // The primary's halt is the controller's halt registered, as in the stagger
+  // line, which resets it low. The sequencer sees that same halt, as in the
+  // block, and its other inputs are free.
+  bya_core_in_t  pri_sync_core_in_i;
+  bya_rollback_t rcv_sync_ctl_q_i;
+  bya_fault_t    unused_fault;
+  logic          unused_rollback;
+  logic          pri_halt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,6 +81,26 @@ module bya_sync_ctrl_equiv
     pri_sync_core_in_i.halt = pri_halt_q;
   end
 
+  bya_recovery_seq u_seq (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .cfg_budget_i             (rcv_budget_i),
+      .cfg_window_i             (rcv_window_i),
+      .pri_rcv_halt_q_i         (pri_halt_q),
+      .sig_rcv_fault_q_i        (rcv_sig_fault_i),
+      .sync_rcv_fault_q_i       (rcv_sync_fault_i),
+      .mem_rcv_fault_q_i        (rcv_mem_fault_i),
+      .sig_rcv_confirm_q_i      (rcv_confirm_i),
+      .ckpt_rcv_restore_done_q_i(rcv_restore_done_i),
+      .ckpt_rcv_ecc_fatal_q_i   (rcv_ecc_fatal_i),
+      .rcv_all_ctl_q_o          (rcv_sync_ctl_q_i),
+      .seq_regs_fault_d_o       (unused_fault),
+      .seq_regs_rollback_d_o    (unused_rollback)
+  );
+
+  // ==========================================================================
+  // Both copies
+  // ==========================================================================
   bya_sync_ctrl u_gold (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
@@ -164,21 +167,145 @@ module bya_sync_ctrl_equiv
       .sync_mem_apply_hold_q_o (gate.mem_apply_hold)
   );
 
-  // ==========================================================================
-  // Legal inputs and the miter
-  // ==========================================================================
-  // The INTERVAL register refuses values outside 16 to 65,536, so the copy
-  // that reaches the controller stays in that range. A halted core presents
-  // no commit beat.
-  logic init_q = 1'b1;
+  bya_miter #(
+      .WIDTH($bits(sync_out_t))
+  ) u_miter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .gold_i (gold),
+      .gate_i (gate),
+      .check_o(check)
+  );
 
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-
+  // ==========================================================================
+  // Port rules
+  // ==========================================================================
+  // A halted core presents no commit beat (lockstep port rule 2). The
+  // INTERVAL register refuses values outside 16 to 65,536, so the active copy
+  // stays in that range.
   always_comb begin
-    if (init_q) assume (!rst_ni);
     if (pri_halt_q) assume (!pri_sync_commit_i.valid);
     assume (cfg_i.interval >= ICOUNT_W'(16) && cfg_i.interval <= ICOUNT_W'(65536));
-    if (!init_q) assert (gold == gate);
+  end
+
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // Encoding of the sequencer's states
+  localparam logic [2:0] SEQ_HALT = 3'd1;
+  localparam logic [2:0] SEQ_FLUSH = 3'd2;
+  localparam logic [2:0] SEQ_RESTORE = 3'd3;
+  localparam logic [2:0] SEQ_WAIT = 3'd4;
+  localparam logic [2:0] SEQ_SAFE = 3'd7;
+
+  logic [2:0] seq_state;
+  logic       seq_halted;
+  logic       seq_restoring;
+
+  assign seq_state = u_seq.state_q;
+  assign seq_halted = seq_state inside {SEQ_HALT, SEQ_FLUSH, SEQ_RESTORE, SEQ_WAIT, SEQ_SAFE};
+  assign seq_restoring = seq_state inside {SEQ_RESTORE, SEQ_WAIT};
+
+  // The sequencer's registered control is a function of its state
+  always_comb begin
+    if (check) begin
+      assert (rcv_sync_ctl_q_i.halt_both == seq_halted);
+      assert (rcv_sync_ctl_q_i.hold_confirm == seq_halted);
+      assert (rcv_sync_ctl_q_i.flush == (seq_state == SEQ_FLUSH));
+      assert (rcv_sync_ctl_q_i.safe_state == (seq_state == SEQ_SAFE));
+    end
+  end
+
+  // Registers that neither M10 nor M11 changes are equal in both copies
+  if (ROW == "M10" || ROW == "M11") begin : g_same
+    always_comb begin
+      if (check) begin
+        assert (u_gate.open_id_q == u_gold.open_id_q);
+        assert (u_gate.oldest_id_q == u_gold.oldest_id_q);
+        assert (u_gate.open_busy_q == u_gold.open_busy_q);
+        assert (u_gate.open_ready_q == u_gold.open_ready_q);
+        assert (u_gate.count_q == u_gold.count_q);
+        assert (u_gate.age_left_q == u_gold.age_left_q);
+        assert (u_gate.age_due_q == u_gold.age_due_q);
+        assert (u_gate.store_cnt_q == u_gold.store_cnt_q);
+        assert (u_gate.pri_idx_q == u_gold.pri_idx_q);
+        assert (u_gate.next_pc_q == u_gold.next_pc_q);
+        assert (u_gate.chk_cnt_q == u_gold.chk_cnt_q);
+        assert (u_gate.chk_cnt_inc_q == u_gold.chk_cnt_inc_q);
+        assert (u_gate.wfi_idle_q == u_gold.wfi_idle_q);
+        assert (u_gate.fault_mute_q == u_gold.fault_mute_q);
+        assert (u_gate.apply_state_q == u_gold.apply_state_q);
+        assert (u_gate.settle_q == u_gold.settle_q);
+        for (int slot = 0; slot < 4; slot++) begin
+          assert (u_gate.start_idx_q[slot] == u_gold.start_idx_q[slot]);
+          assert (u_gate.start_pc_q[slot] == u_gold.start_pc_q[slot]);
+        end
+      end
+    end
+  end
+
+  // M10 clears the checker timers and the watchdog on a flush alone, not on
+  // halt_both. The copies may differ only while the sequencer halts, flushes
+  // or holds safe state, where every fault report is masked. The flush
+  // clears both, and until the release the halted primary commits nothing,
+  // so the empty open epoch starts no timer.
+  if (ROW == "M10") begin : g_m10
+    always_comb begin
+      if (check) begin
+        assert (u_gate.remain_q == u_gold.remain_q);
+        assert (u_gate.count_hit_q == u_gold.count_hit_q);
+        if (seq_restoring) begin
+          assert (pri_halt_q);
+          assert (!u_gold.open_busy_q && !u_gold.open_ready_q);
+          assert (u_gold.tmo_active_q == '0);
+          assert (u_gold.wd_count_q == '0);
+        end
+        if (!(seq_state inside {SEQ_HALT, SEQ_FLUSH, SEQ_SAFE})) begin
+          assert (u_gate.tmo_active_q == u_gold.tmo_active_q);
+          assert (u_gate.wd_count_q == u_gold.wd_count_q);
+          for (int slot = 0; slot < 4; slot++) begin
+            if (u_gold.tmo_active_q[slot]) begin
+              assert (u_gate.tmo_timer_q[slot] == u_gold.tmo_timer_q[slot]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // M11 counts the remaining instructions up, so its count trigger never
+  // fires. The original's fires only where the age trigger is already due,
+  // because at most one beat commits per cycle: the remaining count stays
+  // above the age counter, and the count trigger is flagged at a remaining
+  // count of one. The mutant's count is the interval plus the epoch's
+  // instructions, less two when the first beat was an instruction's last.
+  if (ROW == "M11") begin : g_m11
+    logic [ICOUNT_W:0] loaded;
+    logic [ICOUNT_W:0] gold_span;
+    logic [ICOUNT_W:0] gate_span;
+
+    assign loaded    = (ICOUNT_W + 1)'(u_gold.remain_q) + (ICOUNT_W + 1)'(u_gold.count_q);
+    assign gold_span = loaded + (ICOUNT_W + 1)'(u_gold.count_q);
+    assign gate_span = (ICOUNT_W + 1)'(u_gate.remain_q);
+
+    always_comb begin
+      if (check) begin
+        assert (u_gate.tmo_active_q == u_gold.tmo_active_q);
+        assert (u_gate.wd_count_q == u_gold.wd_count_q);
+        for (int slot = 0; slot < 4; slot++) begin
+          assert (u_gate.tmo_timer_q[slot] == u_gold.tmo_timer_q[slot]);
+        end
+        assert (!u_gate.count_hit_q);
+        if (u_gold.open_busy_q) begin
+          assert (loaded >= (ICOUNT_W + 1)'(16) && loaded <= (ICOUNT_W + 1)'(65536));
+          assert (gate_span == gold_span || gate_span + (ICOUNT_W + 1)'(2) == gold_span);
+          assert (u_gold.remain_q != '0);
+          assert (u_gold.age_left_q < u_gold.remain_q);
+          assert (u_gold.age_due_q == (u_gold.age_left_q == '0));
+          assert (u_gold.count_hit_q == (u_gold.remain_q == ICOUNT_W'(1)));
+        end
+      end
+    end
   end
 
 endmodule

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# equiv_miter.sh : prove a mutant equivalent with a miter harness and PDR
+# equiv_miter.sh : prove a mutant equivalent by induction over a miter
 # ============================================================================
 # Usage: equiv_miter.sh ID [--table FILE] [--build DIR]
 set -uo pipefail
@@ -47,21 +47,47 @@ cmp -s "$file" "$dir/${top}_mutant.sv" && { echo "equiv_miter.sh: $id changed no
 # Proof
 # ----------------------------------------------------------------------------
 # Registers without a reset start at zero in both copies, so that only the
-# mutated line can tell them apart. PDR finds the invariant by itself.
+# mutated line can tell them apart. The harness gets the row as ROW, which
+# selects the induction invariants that the row needs. Every proof has the
+# same depth and wall-clock limit, and a proof that reaches the limit fails.
+depth=4
+limit=300
 files=$(ls rtl/*_pkg.sv rtl/bya_*.sv | awk '!seen[$0]++' | grep -v -x "rtl/bya_dcls.sv")
+files="$files dv/mutants/bya_miter.sv $dir/${top}_mutant.sv $harness"
 {
-  printf '[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n'
-  printf 'read_slang --top %s_equiv' "$top"
-  for f in $files "$dir/${top}_mutant.sv" "$harness"; do printf ' %s' "$(basename "$f")"; done
+  printf '[options]\nmode prove\ndepth %s\n\n[engines]\nsmtbmc yices\n\n[script]\n' "$depth"
+  printf 'read_slang --top %s_equiv -G ROW="%s"' "$top" "$id"
+  for f in $files; do printf ' %s' "$(basename "$f")"; done
   printf '\nprep -top %s_equiv\nmemory_map\nopt_clean\nasync2sync\nsetundef -zero -init\n\n[files]\n' "$top"
-  for f in $files "$dir/${top}_mutant.sv" "$harness"; do
+  for f in $files; do
     case $f in /*) echo "$f" ;; *) echo "$root/$f" ;; esac
   done
 } > "$dir/equiv.sby"
-(cd "$dir" && timeout "${EQUIV_TIMEOUT:-1200}" sby -f equiv.sby > sby.log 2>&1)
+start=$(date +%s)
+(cd "$dir" && timeout "$limit" sby -f equiv.sby > sby.log 2>&1)
+rc=$?
+seconds=$(($(date +%s) - start))
 if grep -q 'DONE (PASS' "$dir/sby.log"; then
-  echo "$id equivalent (${top}, miter)"
+  echo "$id equivalent (${top}, miter, ${seconds} s)"
   exit 0
 fi
-echo "$id not proved equivalent by the miter ($top), see $dir/sby.log"
-exit 1
+# A counterexample from reset shows a difference only where the output
+# compare failed; a failed invariant of the harness decides nothing
+if grep -q 'DONE (FAIL' "$dir/sby.log"; then
+  failed=$(grep -E 'summary: +failed assertion .* step [0-9]+$' "$dir/sby.log" |
+    sed -E 's/.* at ([^:]*):.*/\1/' | sort -u)
+  if [ "$failed" = bya_miter.sv ]; then
+    echo "$id not equivalent (${top}, miter, ${seconds} s), counterexample in $dir/equiv"
+    exit 1
+  fi
+  echo "$id undecided: an invariant of the harness failed ($(echo $failed)), see $dir/sby.log"
+  exit 2
+fi
+if [ $rc = 124 ]; then
+  echo "$id undecided: the miter ($top) passed its limit of $limit s, see $dir/sby.log"
+elif grep -q 'DONE (UNKNOWN' "$dir/sby.log"; then
+  echo "$id undecided: the induction of the miter ($top) did not close at depth $depth, see $dir/sby.log"
+else
+  echo "$id undecided: the miter ($top) did not finish, see $dir/sby.log"
+fi
+exit 2

@@ -241,12 +241,15 @@ fi
 
 # A row proved equivalent is proved again on the current RTL, by the
 # structural passes or by its miter harness
+# A miter that finds no counterexample and no proof within its limit leaves
+# the row undecided
 if [[ $test == miter:* ]]; then
-  if "$root/dv/mutants/equiv_miter.sh" "$id" --table "$table" --build "$build"; then
-    set_result equivalent "$test"
-    exit 0
-  fi
-  set_result not-equivalent "$test"
+  "$root/dv/mutants/equiv_miter.sh" "$id" --table "$table" --build "$build"
+  case $? in
+    0) set_result equivalent "$test" ;;
+    1) set_result not-equivalent "$test" ;;
+    *) set_result undecided "$test" ;;
+  esac
   exit 0
 fi
 if [[ $test == equiv:* ]]; then

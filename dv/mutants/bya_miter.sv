@@ -5,24 +5,21 @@
 module bya_miter #(
     parameter int unsigned WIDTH = 1
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic [WIDTH-1:0] gold_i,
-    input  logic [WIDTH-1:0] gate_i,
-    output logic             check_o
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [WIDTH-1:0] gold_i,
+    input logic [WIDTH-1:0] gate_i
 );
 
-  // The proof starts in reset, and the first cycle's register values are the
-  // solver's initial values, so nothing is compared in that cycle.
+  // The proof starts in reset. Registers without a reset hold the solver's
+  // initial values in that cycle, so the outputs are compared from the next.
   logic init_q = 1'b1;
 
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
-  assign check_o = !init_q;
-
   always_comb begin
     if (init_q) assume (!rst_ni);
-    if (check_o) assert (gold_i == gate_i);
+    if (!init_q) assert (gold_i == gate_i);
   end
 
 endmodule

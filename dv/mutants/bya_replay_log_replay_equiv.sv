@@ -117,16 +117,14 @@ module bya_replay_log_replay_equiv
       .halt_o(gate.halt_o)
   );
 
-  logic check;
 
   bya_miter #(
       .WIDTH($bits(replay_out_t))
   ) u_miter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .gold_i (gold),
-      .gate_i (gate),
-      .check_o(check)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .gold_i(gold),
+      .gate_i(gate)
   );
 
   // ==========================================================================
@@ -137,19 +135,17 @@ module bya_replay_log_replay_equiv
   // same.
   if (ROW == "M23") begin : g_m23
     always_comb begin
-      if (check) begin
-        for (int slot = 0; slot < 2; slot++) begin
-          assert (u_gate.slot_q[slot] == u_gold.slot_q[slot]);
-        end
-        assert (u_gate.fill_q == u_gold.fill_q);
-        assert (u_gate.inflight_q == u_gold.inflight_q);
-        assert (u_gate.inflight_ptr_q == u_gold.inflight_ptr_q);
-        assert (u_gate.fresh_q == u_gold.fresh_q);
-        assert (u_gate.req_q == u_gold.req_q);
-        assert (u_gate.wake_lines_q == u_gold.wake_lines_q);
-        if (u_gate.wake_valid_q != u_gold.wake_valid_q) begin
-          assert (u_gold.wake_lines_q == '0);
-        end
+      for (int slot = 0; slot < 2; slot++) begin
+        assert (u_gate.slot_q[slot] == u_gold.slot_q[slot]);
+      end
+      assert (u_gate.fill_q == u_gold.fill_q);
+      assert (u_gate.inflight_q == u_gold.inflight_q);
+      assert (u_gate.inflight_ptr_q == u_gold.inflight_ptr_q);
+      assert (u_gate.fresh_q == u_gold.fresh_q);
+      assert (u_gate.req_q == u_gold.req_q);
+      assert (u_gate.wake_lines_q == u_gold.wake_lines_q);
+      if (u_gate.wake_valid_q != u_gold.wake_valid_q) begin
+        assert (u_gold.wake_lines_q == '0);
       end
     end
   end

@@ -4,7 +4,9 @@
 
 module bya_signature_equiv
   import bya_pkg::*;
-(
+#(
+    parameter string ROW = ""
+) (
     input logic                            clk_i,
     input logic                            rst_ni,
     input bya_commit_beat_t                pri_sig_commit_i,
@@ -36,7 +38,12 @@ module bya_signature_equiv
 
   sig_out_t gold;
   sig_out_t gate;
+  sig_out_t gold_seen;
+  sig_out_t gate_seen;
 
+  // ==========================================================================
+  // Both copies
+  // ==========================================================================
   // Each copy drives its own recovery sequencer, whose control comes back to
   // it as in the block. The sequencer's other inputs are free.
   bya_signature u_gold (
@@ -103,16 +110,129 @@ module bya_signature_equiv
       .seq_regs_rollback_d_o    (gate.seq_rollback)
   );
 
-  // ==========================================================================
-  // Miter
-  // ==========================================================================
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-
+  // The block reads the signatures of the fault record only through the
+  // sequencer, which takes them from a valid record alone, so they are
+  // compared only with their valid. The sequencer's own record is compared
+  // in full.
   always_comb begin
-    if (init_q) assume (!rst_ni);
-    if (!init_q) assert (gold == gate);
+    gold_seen = gold;
+    gate_seen = gate;
+    if (!gold.fault.valid) begin
+      gold_seen.fault.pri_sig = '0;
+      gold_seen.fault.chk_sig = '0;
+    end
+    if (!gate.fault.valid) begin
+      gate_seen.fault.pri_sig = '0;
+      gate_seen.fault.chk_sig = '0;
+    end
+  end
+
+  bya_miter #(
+      .WIDTH($bits(sig_out_t))
+  ) u_miter (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .gold_i(gold_seen),
+      .gate_i(gate_seen)
+  );
+
+  // ==========================================================================
+  // Port rules
+  // ==========================================================================
+  // Encoding of the sequencer's states
+  localparam logic [2:0] SEQ_HALT = 3'd1;
+  localparam logic [2:0] SEQ_FLUSH = 3'd2;
+  localparam logic [2:0] SEQ_RESTORE = 3'd3;
+  localparam logic [2:0] SEQ_WAIT = 3'd4;
+  localparam logic [2:0] SEQ_SAFE = 3'd7;
+
+  logic [2:0] seq_state;
+  logic       seq_halted;
+  logic       seq_flushed;
+
+  assign seq_state   = u_gold_seq.state_q;
+  assign seq_halted  = seq_state inside {SEQ_HALT, SEQ_FLUSH, SEQ_RESTORE, SEQ_WAIT, SEQ_SAFE};
+  assign seq_flushed = seq_state inside {SEQ_FLUSH, SEQ_RESTORE, SEQ_WAIT};
+
+  // No epoch closes from the flush until the release. The flush empties the
+  // open epoch, the halted primary commits nothing (lockstep port rule 2),
+  // and an epoch with no instruction is never closed. The sync controller's
+  // miter proves its side of this (empty open epoch and halted primary in
+  // the restore states).
+  always_comb begin
+    if (seq_flushed) assume (!sync_sig_close_d_i.valid);
+  end
+
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // Both sequencers hold the same state, and their control is a function of
+  // it
+  always_comb begin
+    assert (u_gate_seq.state_q == u_gold_seq.state_q);
+    assert (u_gate_seq.timer_q == u_gold_seq.timer_q);
+    assert (u_gate_seq.window_left_q == u_gold_seq.window_left_q);
+    assert (u_gate_seq.window_count_q == u_gold_seq.window_count_q);
+    assert (gold.ctl.hold_confirm == seq_halted);
+    assert (gold.ctl.flush == (seq_state == SEQ_FLUSH));
+  end
+
+  // The copies share one CRC network per core (the netlist changes of this
+  // harness), which is sound only while each pair's inputs are equal
+  always_comb begin
+    assert (u_gate.u_pri_crc64.crc_i == u_gold.u_pri_crc64.crc_i);
+    assert (u_gate.u_pri_crc64.data_i == u_gold.u_pri_crc64.data_i);
+    assert (u_gate.u_chk_crc64.crc_i == u_gold.u_chk_crc64.crc_i);
+    assert (u_gate.u_chk_crc64.data_i == u_gold.u_chk_crc64.data_i);
+  end
+
+  // M06 blocks events only when a mismatch was seen and hold_confirm is high.
+  // A mismatch seen with hold_confirm low is the cycle of its own fault
+  // report, after which the sequencer holds confirms. The copies' events
+  // differ only under hold_confirm, which masks them, and no compare runs
+  // from the flush to the release, so they agree again when it falls.
+  if (ROW == "M06") begin : g_m06
+    always_comb begin
+      assert (u_gate.pri_beat_q == u_gold.pri_beat_q);
+      assert (u_gate.chk_beat_q == u_gold.chk_beat_q);
+      assert (u_gate.close_q == u_gold.close_q);
+      assert (u_gate.flush_q == u_gold.flush_q);
+      assert (u_gate.pri_sig_q == u_gold.pri_sig_q);
+      assert (u_gate.fifo_q == u_gold.fifo_q);
+      assert (u_gate.fifo_write_sel_q == u_gold.fifo_write_sel_q);
+      assert (u_gate.fifo_read_sel_q == u_gold.fifo_read_sel_q);
+      assert (u_gate.fifo_count_q == u_gold.fifo_count_q);
+      assert (u_gate.chk_sig_q == u_gold.chk_sig_q);
+      assert (u_gate.chk_count_q == u_gold.chk_count_q);
+      assert (u_gate.chk_count_inc_q == u_gold.chk_count_inc_q);
+      assert (u_gate.compare_valid_s2 == u_gold.compare_valid_s2);
+      assert (u_gate.compare_epoch_s2 == u_gold.compare_epoch_s2);
+      assert (u_gate.compare_pri_sig_s2 == u_gold.compare_pri_sig_s2);
+      assert (u_gate.compare_chk_sig_s2 == u_gold.compare_chk_sig_s2);
+      assert (u_gate.mismatch_seen_q == u_gold.mismatch_seen_q);
+      assert (u_gate.confirm_s3.epoch == u_gold.confirm_s3.epoch);
+
+      if (!gold.ctl.hold_confirm) begin
+        assert (u_gate.confirm_s3.valid == u_gold.confirm_s3.valid);
+        assert (u_gate.fault_valid_s3 == u_gold.fault_valid_s3);
+      end
+      if (u_gold.mismatch_seen_q && !gold.ctl.hold_confirm) begin
+        assert (u_gold.fault_valid_s3);
+      end
+      if (u_gold.fault_valid_s3) begin
+        assert (u_gate.fault_pri_sig_s3 == u_gold.fault_pri_sig_s3);
+        assert (u_gate.fault_chk_sig_s3 == u_gold.fault_chk_sig_s3);
+      end
+
+      if (seq_state inside {SEQ_RESTORE, SEQ_WAIT}) begin
+        assert (u_gold.fifo_count_q == '0);
+        assert (!u_gold.close_q.valid);
+        assert (!u_gold.compare_valid_s2);
+        assert (!u_gold.mismatch_seen_q);
+        assert (!u_gold.confirm_s3.valid && !u_gate.confirm_s3.valid);
+        assert (!u_gold.fault_valid_s3 && !u_gate.fault_valid_s3);
+      end
+    end
   end
 
 endmodule

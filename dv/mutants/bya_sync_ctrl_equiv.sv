@@ -54,7 +54,6 @@ module bya_sync_ctrl_equiv
 
   sync_out_t     gold;
   sync_out_t     gate;
-  logic          check;
 
   // ==========================================================================
   // Primary halt and rollback control
@@ -170,11 +169,10 @@ module bya_sync_ctrl_equiv
   bya_miter #(
       .WIDTH($bits(sync_out_t))
   ) u_miter (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .gold_i (gold),
-      .gate_i (gate),
-      .check_o(check)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .gold_i(gold),
+      .gate_i(gate)
   );
 
   // ==========================================================================
@@ -208,38 +206,34 @@ module bya_sync_ctrl_equiv
 
   // The sequencer's registered control is a function of its state
   always_comb begin
-    if (check) begin
-      assert (rcv_sync_ctl_q_i.halt_both == seq_halted);
-      assert (rcv_sync_ctl_q_i.hold_confirm == seq_halted);
-      assert (rcv_sync_ctl_q_i.flush == (seq_state == SEQ_FLUSH));
-      assert (rcv_sync_ctl_q_i.safe_state == (seq_state == SEQ_SAFE));
-    end
+    assert (rcv_sync_ctl_q_i.halt_both == seq_halted);
+    assert (rcv_sync_ctl_q_i.hold_confirm == seq_halted);
+    assert (rcv_sync_ctl_q_i.flush == (seq_state == SEQ_FLUSH));
+    assert (rcv_sync_ctl_q_i.safe_state == (seq_state == SEQ_SAFE));
   end
 
   // Registers that neither M10 nor M11 changes are equal in both copies
   if (ROW == "M10" || ROW == "M11") begin : g_same
     always_comb begin
-      if (check) begin
-        assert (u_gate.open_id_q == u_gold.open_id_q);
-        assert (u_gate.oldest_id_q == u_gold.oldest_id_q);
-        assert (u_gate.open_busy_q == u_gold.open_busy_q);
-        assert (u_gate.open_ready_q == u_gold.open_ready_q);
-        assert (u_gate.count_q == u_gold.count_q);
-        assert (u_gate.age_left_q == u_gold.age_left_q);
-        assert (u_gate.age_due_q == u_gold.age_due_q);
-        assert (u_gate.store_cnt_q == u_gold.store_cnt_q);
-        assert (u_gate.pri_idx_q == u_gold.pri_idx_q);
-        assert (u_gate.next_pc_q == u_gold.next_pc_q);
-        assert (u_gate.chk_cnt_q == u_gold.chk_cnt_q);
-        assert (u_gate.chk_cnt_inc_q == u_gold.chk_cnt_inc_q);
-        assert (u_gate.wfi_idle_q == u_gold.wfi_idle_q);
-        assert (u_gate.fault_mute_q == u_gold.fault_mute_q);
-        assert (u_gate.apply_state_q == u_gold.apply_state_q);
-        assert (u_gate.settle_q == u_gold.settle_q);
-        for (int slot = 0; slot < 4; slot++) begin
-          assert (u_gate.start_idx_q[slot] == u_gold.start_idx_q[slot]);
-          assert (u_gate.start_pc_q[slot] == u_gold.start_pc_q[slot]);
-        end
+      assert (u_gate.open_id_q == u_gold.open_id_q);
+      assert (u_gate.oldest_id_q == u_gold.oldest_id_q);
+      assert (u_gate.open_busy_q == u_gold.open_busy_q);
+      assert (u_gate.open_ready_q == u_gold.open_ready_q);
+      assert (u_gate.count_q == u_gold.count_q);
+      assert (u_gate.age_left_q == u_gold.age_left_q);
+      assert (u_gate.age_due_q == u_gold.age_due_q);
+      assert (u_gate.store_cnt_q == u_gold.store_cnt_q);
+      assert (u_gate.pri_idx_q == u_gold.pri_idx_q);
+      assert (u_gate.next_pc_q == u_gold.next_pc_q);
+      assert (u_gate.chk_cnt_q == u_gold.chk_cnt_q);
+      assert (u_gate.chk_cnt_inc_q == u_gold.chk_cnt_inc_q);
+      assert (u_gate.wfi_idle_q == u_gold.wfi_idle_q);
+      assert (u_gate.fault_mute_q == u_gold.fault_mute_q);
+      assert (u_gate.apply_state_q == u_gold.apply_state_q);
+      assert (u_gate.settle_q == u_gold.settle_q);
+      for (int slot = 0; slot < 4; slot++) begin
+        assert (u_gate.start_idx_q[slot] == u_gold.start_idx_q[slot]);
+        assert (u_gate.start_pc_q[slot] == u_gold.start_pc_q[slot]);
       end
     end
   end
@@ -251,22 +245,20 @@ module bya_sync_ctrl_equiv
   // so the empty open epoch starts no timer.
   if (ROW == "M10") begin : g_m10
     always_comb begin
-      if (check) begin
-        assert (u_gate.remain_q == u_gold.remain_q);
-        assert (u_gate.count_hit_q == u_gold.count_hit_q);
-        if (seq_restoring) begin
-          assert (pri_halt_q);
-          assert (!u_gold.open_busy_q && !u_gold.open_ready_q);
-          assert (u_gold.tmo_active_q == '0);
-          assert (u_gold.wd_count_q == '0);
-        end
-        if (!(seq_state inside {SEQ_HALT, SEQ_FLUSH, SEQ_SAFE})) begin
-          assert (u_gate.tmo_active_q == u_gold.tmo_active_q);
-          assert (u_gate.wd_count_q == u_gold.wd_count_q);
-          for (int slot = 0; slot < 4; slot++) begin
-            if (u_gold.tmo_active_q[slot]) begin
-              assert (u_gate.tmo_timer_q[slot] == u_gold.tmo_timer_q[slot]);
-            end
+      assert (u_gate.remain_q == u_gold.remain_q);
+      assert (u_gate.count_hit_q == u_gold.count_hit_q);
+      if (seq_restoring) begin
+        assert (pri_halt_q);
+        assert (!u_gold.open_busy_q && !u_gold.open_ready_q);
+        assert (u_gold.tmo_active_q == '0);
+        assert (u_gold.wd_count_q == '0);
+      end
+      if (!(seq_state inside {SEQ_HALT, SEQ_FLUSH, SEQ_SAFE})) begin
+        assert (u_gate.tmo_active_q == u_gold.tmo_active_q);
+        assert (u_gate.wd_count_q == u_gold.wd_count_q);
+        for (int slot = 0; slot < 4; slot++) begin
+          if (u_gold.tmo_active_q[slot]) begin
+            assert (u_gate.tmo_timer_q[slot] == u_gold.tmo_timer_q[slot]);
           end
         end
       end
@@ -289,21 +281,19 @@ module bya_sync_ctrl_equiv
     assign gate_span = (ICOUNT_W + 1)'(u_gate.remain_q);
 
     always_comb begin
-      if (check) begin
-        assert (u_gate.tmo_active_q == u_gold.tmo_active_q);
-        assert (u_gate.wd_count_q == u_gold.wd_count_q);
-        for (int slot = 0; slot < 4; slot++) begin
-          assert (u_gate.tmo_timer_q[slot] == u_gold.tmo_timer_q[slot]);
-        end
-        assert (!u_gate.count_hit_q);
-        if (u_gold.open_busy_q) begin
-          assert (loaded >= (ICOUNT_W + 1)'(16) && loaded <= (ICOUNT_W + 1)'(65536));
-          assert (gate_span == gold_span || gate_span + (ICOUNT_W + 1)'(2) == gold_span);
-          assert (u_gold.remain_q != '0);
-          assert (u_gold.age_left_q < u_gold.remain_q);
-          assert (u_gold.age_due_q == (u_gold.age_left_q == '0));
-          assert (u_gold.count_hit_q == (u_gold.remain_q == ICOUNT_W'(1)));
-        end
+      assert (u_gate.tmo_active_q == u_gold.tmo_active_q);
+      assert (u_gate.wd_count_q == u_gold.wd_count_q);
+      for (int slot = 0; slot < 4; slot++) begin
+        assert (u_gate.tmo_timer_q[slot] == u_gold.tmo_timer_q[slot]);
+      end
+      assert (!u_gate.count_hit_q);
+      if (u_gold.open_busy_q) begin
+        assert (loaded >= (ICOUNT_W + 1)'(16) && loaded <= (ICOUNT_W + 1)'(65536));
+        assert (gate_span == gold_span || gate_span + (ICOUNT_W + 1)'(2) == gold_span);
+        assert (u_gold.remain_q != '0);
+        assert (u_gold.age_left_q < u_gold.remain_q);
+        assert (u_gold.age_due_q == (u_gold.age_left_q == '0));
+        assert (u_gold.count_hit_q == (u_gold.remain_q == ICOUNT_W'(1)));
       end
     end
   end

@@ -52,13 +52,17 @@ cmp -s "$file" "$dir/${top}_mutant.sv" && { echo "equiv_miter.sh: $id changed no
 # same depth and wall-clock limit, and a proof that reaches the limit fails.
 depth=4
 limit=300
+# A harness may come with netlist changes of its own, run before the proof
+netlist=$root/dv/mutants/${top}_equiv.ys
 files=$(ls rtl/*_pkg.sv rtl/bya_*.sv | awk '!seen[$0]++' | grep -v -x "rtl/bya_dcls.sv")
 files="$files dv/mutants/bya_miter.sv $dir/${top}_mutant.sv $harness"
 {
   printf '[options]\nmode prove\ndepth %s\n\n[engines]\nsmtbmc yices\n\n[script]\n' "$depth"
   printf 'read_slang --top %s_equiv -G ROW="%s"' "$top" "$id"
   for f in $files; do printf ' %s' "$(basename "$f")"; done
-  printf '\nprep -top %s_equiv\nmemory_map\nopt_clean\nasync2sync\nsetundef -zero -init\n\n[files]\n' "$top"
+  printf '\nprep -top %s_equiv\nmemory_map\nopt_clean\nasync2sync\nsetundef -zero -init\n' "$top"
+  [ ! -f "$netlist" ] || grep -v '^#' "$netlist"
+  printf '\n[files]\n'
   for f in $files; do
     case $f in /*) echo "$f" ;; *) echo "$root/$f" ;; esac
   done

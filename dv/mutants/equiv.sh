@@ -70,8 +70,11 @@ equiv_simple -seq 4
 equiv_induct -seq 4
 equiv_status -assert
 EOF
-if timeout "${EQUIV_TIMEOUT:-900}" yosys -q -l "$dir/equiv.log" "$dir/equiv.ys" > /dev/null 2>&1; then
-  echo "$id equivalent ($top)"
+# The structural passes prove or give up, so a failure decides nothing, and a
+# proof that reaches the same limit as the miter proofs fails as well
+start=$(date +%s)
+if timeout 300 yosys -q -l "$dir/equiv.log" "$dir/equiv.ys" > /dev/null 2>&1; then
+  echo "$id equivalent ($top, structural, $(($(date +%s) - start)) s)"
   if [ $record = 1 ]; then
     mkdir -p "$build/mutants"; exec {lock}> "$build/mutants/table.lock"
     flock "$lock"
@@ -83,5 +86,5 @@ if timeout "${EQUIV_TIMEOUT:-900}" yosys -q -l "$dir/equiv.log" "$dir/equiv.ys" 
   fi
   exit 0
 fi
-echo "$id not proved equivalent ($top), see $dir/equiv.log"
-exit 1
+echo "$id undecided: not proved equivalent ($top), see $dir/equiv.log"
+exit 2

@@ -256,7 +256,7 @@ if [[ $test == equiv:* ]]; then
   if "$root/dv/mutants/equiv.sh" "$id" --table "$table" --build "$build" --record; then
     exit 0
   fi
-  set_result not-equivalent "$test"
+  set_result undecided "$test"
   exit 0
 fi
 

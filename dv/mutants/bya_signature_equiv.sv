@@ -10,7 +10,15 @@ module bya_signature_equiv
     input logic                            clk_i,
     input logic                            rst_ni,
     input bya_commit_beat_t                pri_sig_commit_i,
+    input bya_fetch_req_t                  pri_sig_fetch_req_i,
+    input bya_data_req_t                   pri_sig_data_req_i,
+    input bya_core_in_t                    pri_sig_core_in_i,
+    input bya_restore_t                    pri_sig_restore_i,
     input bya_commit_beat_t                chk_sig_commit_i,
+    input bya_fetch_req_t                  chk_sig_fetch_req_i,
+    input bya_data_req_t                   chk_sig_data_req_i,
+    input bya_core_in_t                    chk_sig_core_in_i,
+    input bya_restore_t                    chk_sig_restore_i,
     input bya_close_t                      sync_sig_close_d_i,
     input logic             [ RETRY_W-1:0] rcv_budget_i,
     input logic             [WINDOW_W-1:0] rcv_window_i,
@@ -50,7 +58,15 @@ module bya_signature_equiv
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .pri_sig_commit_i      (pri_sig_commit_i),
+      .pri_sig_fetch_req_i   (pri_sig_fetch_req_i),
+      .pri_sig_data_req_i    (pri_sig_data_req_i),
+      .pri_sig_core_in_i     (pri_sig_core_in_i),
+      .pri_sig_restore_i     (pri_sig_restore_i),
       .chk_sig_commit_i      (chk_sig_commit_i),
+      .chk_sig_fetch_req_i   (chk_sig_fetch_req_i),
+      .chk_sig_data_req_i    (chk_sig_data_req_i),
+      .chk_sig_core_in_i     (chk_sig_core_in_i),
+      .chk_sig_restore_i     (chk_sig_restore_i),
       .sync_sig_close_d_i    (sync_sig_close_d_i),
       .rcv_sig_ctl_q_i       (gold.ctl),
       .sig_all_pri_commit_q_o(gold.pri_commit),
@@ -82,7 +98,15 @@ module bya_signature_equiv
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .pri_sig_commit_i      (pri_sig_commit_i),
+      .pri_sig_fetch_req_i   (pri_sig_fetch_req_i),
+      .pri_sig_data_req_i    (pri_sig_data_req_i),
+      .pri_sig_core_in_i     (pri_sig_core_in_i),
+      .pri_sig_restore_i     (pri_sig_restore_i),
       .chk_sig_commit_i      (chk_sig_commit_i),
+      .chk_sig_fetch_req_i   (chk_sig_fetch_req_i),
+      .chk_sig_data_req_i    (chk_sig_data_req_i),
+      .chk_sig_core_in_i     (chk_sig_core_in_i),
+      .chk_sig_restore_i     (chk_sig_restore_i),
       .sync_sig_close_d_i    (sync_sig_close_d_i),
       .rcv_sig_ctl_q_i       (gate.ctl),
       .sig_all_pri_commit_q_o(gate.pri_commit),
@@ -177,13 +201,15 @@ module bya_signature_equiv
     assert (gold.ctl.flush == (seq_state == SEQ_FLUSH));
   end
 
-  // The copies share one CRC network per core (the netlist changes of this
+  // The copies share their CRC networks (the netlist changes of this
   // harness), which is sound only while each pair's inputs are equal
   always_comb begin
     assert (u_gate.u_pri_crc64.crc_i == u_gold.u_pri_crc64.crc_i);
     assert (u_gate.u_pri_crc64.data_i == u_gold.u_pri_crc64.data_i);
     assert (u_gate.u_chk_crc64.crc_i == u_gold.u_chk_crc64.crc_i);
     assert (u_gate.u_chk_crc64.data_i == u_gold.u_chk_crc64.data_i);
+    assert (u_gate.u_pri_request_crc64.data_i == u_gold.u_pri_request_crc64.data_i);
+    assert (u_gate.u_chk_request_crc64.data_i == u_gold.u_chk_request_crc64.data_i);
   end
 
   // M06 blocks events only when a mismatch was seen and hold_confirm is high.
@@ -195,6 +221,14 @@ module bya_signature_equiv
     always_comb begin
       assert (u_gate.pri_beat_q == u_gold.pri_beat_q);
       assert (u_gate.chk_beat_q == u_gold.chk_beat_q);
+      assert (u_gate.pri_accept_q == u_gold.pri_accept_q);
+      assert (u_gate.chk_accept_q == u_gold.chk_accept_q);
+      assert (u_gate.pri_restore_q == u_gold.pri_restore_q);
+      assert (u_gate.chk_restore_q == u_gold.chk_restore_q);
+      assert (u_gate.pri_pending_q == u_gold.pri_pending_q);
+      assert (u_gate.chk_pending_q == u_gold.chk_pending_q);
+      assert (u_gate.pri_request_crc_q == u_gold.pri_request_crc_q);
+      assert (u_gate.chk_request_crc_q == u_gold.chk_request_crc_q);
       assert (u_gate.close_q == u_gold.close_q);
       assert (u_gate.flush_q == u_gold.flush_q);
       assert (u_gate.pri_sig_q == u_gold.pri_sig_q);

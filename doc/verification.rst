@@ -276,16 +276,28 @@ two proofs, and both run again on every ``make mutants``:
   ``equiv_induct`` on the whole unit;
 * ``dv/mutants/equiv_miter.sh`` places the unit and its mutant side by side
   in a harness of ``dv/mutants/``, asserts that every output is equal after
-  reset and proves it with SymbiYosys and ``abc pdr``. The harness may drive
+  reset and proves it by k-induction (SymbiYosys, smtbmc with yices, depth
+  4). Each row switches on its own invariants in the harness, which relate
+  the two copies' state, and every invariant is an assertion proved with the
+  output compare, so a wrong invariant fails the row. The harness may drive
   inputs from a neighbouring unit and may hold assumptions, each with its
   reason.
+
+Both proofs stop at a fixed limit of 300 s, which fails the row. A
+counterexample from reset is recorded as ``not-equivalent``, and a time-out,
+an induction that does not close or a broken invariant as ``undecided``.
+Both fail ``make mutants``.
 
 The harness of the sync controller drives the rollback control from the
 recovery sequencer with free inputs, ties the primary's halt to the
 controller's registered halt as the stagger line does, and assumes that a
 halted core presents no commit beat and that INTERVAL stays within the
 range the register accepts. The harness of the signature unit closes the
-loop through a recovery sequencer for each copy. The harness of the replay
+loop through a recovery sequencer for each copy and assumes that no epoch
+closes from the flush until the release. Its two copies share their CRC-64
+networks, because the solver could not show two separate networks equal,
+and the harness asserts that each pair of CRC inputs is equal in every
+cycle, so a mutant that changes them ends undecided. The harness of the replay
 stage leaves every input free. eqy was tried on M01 in the first round, and
 its per-bit partitions of the stagger line had not finished after five
 minutes. The team's equivalence checker compares a netlist with its RTL and
@@ -303,10 +315,8 @@ logic, which the replay differences replaced, so it left the table for
 M31, a control line of the replay stage, in its place. The changes are
 listed in ``dv/mutants/README.rst``.
 
-The state of the table after the last ``make mutants`` is summarized in the
-following table. M08 was run again on its own, because the first parallel
-run read the table while another row was writing it, which ``run.sh`` now
-avoids by replacing the table in one step under a lock.
+The state of the table after the last ``make mutants`` (9 min 38 s with
+``JOBS=2``) is summarized in the following table.
 
 .. table:: Mutant results (make mutants)
 
@@ -315,11 +325,12 @@ avoids by replacing the table in one step under a lock.
    ===================== ===== =========================================================
    Killed                23    M02 to M05, M07 to M09, M12 to M18, M20, M21, M24,
                                 M26 to M31
-   Proved equivalent     3     M01 (structural passes, stagger line), M10 (miter over
-                                the sync controller driven by the recovery sequencer),
-                                M23 (miter over the replay stage)
+   Proved equivalent     5     M01 (structural passes, stagger line), M06 (miter over
+                                the signature unit with the recovery sequencer), M10
+                                and M11 (miter over the sync controller driven by the
+                                recovery sequencer), M23 (miter over the replay stage)
    Waived                2     M19, M25, with their reasons in ``waivers.txt``
-   Open                  2     M06, M11, with their reasons in ``open.txt``
+   Open                  0
    ===================== ===== =========================================================
 
 M31 is killed by ``replay_diff_middle``. M24, which the first round could not count, is now killed by
@@ -329,16 +340,16 @@ unit with its image. M25 stays waived, because its difference lies in the
 first cycle after reset and only the cores' reset state (interrupts
 disabled) hides it.
 
-M06 and M11 are not closed. They are listed in ``open.txt`` and in the
-README's known issues, are not run again, and do not fail ``make mutants``,
-whose verdict counts them as open. Both are believed
-equivalent. M06 only matters if hold-confirm rises more than one cycle
-after a mismatch fault, and the recovery sequencer raises it in the next
-cycle from every state. M11 removes the count trigger, and the age trigger
-closes at or before the same instruction, because a core commits at most
-one beat a cycle. Their miter proofs (signature unit with the recovery
-sequencer, and the sync controller) ran for 25 and 30 minutes without a
-verdict and are reported as not proved.
+The miter proofs take 8 to 20 s each. M06 is equivalent because a
+mismatch seen while hold-confirm is low occurs only in the cycle of that
+mismatch's own fault report, and the sequencer holds confirms from the next
+cycle. M10 is equivalent because flush rises only with halt-both, and the
+copies' timers differ only while every fault report is masked. M11 is
+equivalent because its count trigger never fires, and the original's fires
+only when the age trigger is already due, since a core commits at most one
+beat a cycle. Planted faults that are not equivalent were found by the same
+harnesses in a few seconds, and rows run without their invariants end
+undecided, so the proofs are not vacuous.
 
 5 Continuous integration
 ========================

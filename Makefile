@@ -69,7 +69,7 @@ lint-verilator:
 #   unused-package-parameter  the package also carries the image map and widths
 #                             that only the testbench, checkers and header read
 #   unused-but-set-net        nets named unused_* tie off inputs that are
-#                             deliberately ignored, such as the checker's fetches
+#                             deliberately ignored, such as APB's pprot
 SLANG_WAIVE := -Wno-unused-package-parameter -Wno-unused-but-set-net
 
 lint-slang:
@@ -101,6 +101,7 @@ test: test-build $(TOP_TESTS)
 	dv/scripts/run_tests.sh top-verilator $(TOP_TESTS) $(KNOWN) $(BUILD)/logs/top_vl $(JOBS) \
 	  "$(BUILD)/vl/bya_tb/Vbya_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" || rc=1; \
 	$(MAKE) --no-print-directory test-sim || rc=1; \
+	$(MAKE) --no-print-directory core-smoke || rc=1; \
 	exit $$rc
 
 test-build:

@@ -4,28 +4,30 @@
 
 module bya_core_model_smoke;
   import bya_pkg::*;
+  import bya_core_model_pkg::*;
 
   // ==========================================================================
   // Settings
   // ==========================================================================
   localparam int unsigned CYCLE_LIMIT = 400_000;
-  localparam int unsigned DELAY       = 8;
+  localparam int unsigned DELAY = 8;
+  localparam logic [11:0] CSR_MEPC = 12'h341;
 
-  string       test_name;
-  string       program_name;
-  bit          expect_model_errors;
-  int unsigned seed;
-  int unsigned halt_percent;
-  int unsigned snapshot_at;
-  int unsigned restore_at;
-  int unsigned corrupt_at;
-  int unsigned corrupt_index;
-  string       corrupt_kind;
-  int unsigned inject_fetch;
-  int unsigned inject_load;
-  int unsigned inject_stray;
-  int unsigned inject_error;
-  bit          restore_bad;
+  string            test_name;
+  string            program_name;
+  bit               expect_model_errors;
+  int unsigned      seed;
+  int unsigned      halt_percent;
+  int unsigned      snapshot_at;
+  int unsigned      restore_at;
+  int unsigned      corrupt_at;
+  int unsigned      corrupt_index;
+  string            corrupt_kind;
+  int unsigned      inject_fetch;
+  int unsigned      inject_load;
+  int unsigned      inject_stray;
+  int unsigned      inject_error;
+  bit               restore_bad;
 
   // ==========================================================================
   // Clock, reset and models
@@ -34,7 +36,7 @@ module bya_core_model_smoke;
   logic             rst_n;
   bya_core_in_t     pri_in_q;
   bya_core_in_t     chk_in;
-  bya_core_in_t     stagger_q [DELAY];
+  bya_core_in_t     stagger_q           [DELAY];
   bya_restore_t     restore_q;
   bya_commit_beat_t pri_commit;
   bya_commit_beat_t chk_commit;
@@ -75,21 +77,23 @@ module bya_core_model_smoke;
   // ==========================================================================
   // Memory
   // ==========================================================================
-  logic [31:0] memory      [logic [29:0]];
-  logic [31:0] undo_addr   [$];
-  logic [31:0] undo_word   [$];
-  int unsigned sensor_reads[logic [31:0]];
-  int unsigned actuator_writes;
+  logic        [31:0] memory          [logic [29:0]];
+  logic        [31:0] undo_addr       [$];
+  logic        [31:0] undo_word       [$];
+  int unsigned        sensor_reads    [logic [31:0]];
+  int unsigned        actuator_writes;
 
   function automatic void load_image(string path);
-    int          fd;
-    string       line;
-    logic [31:0] value;
-    logic [31:0] addr;
+    int           fd;
+    string        line;
+    logic  [31:0] value;
+    logic  [31:0] addr;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     addr = '0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
       if (line[0] == "@") begin
         void'($sscanf(line.substr(1, line.len() - 1), "%h", value));
@@ -109,16 +113,16 @@ module bya_core_model_smoke;
   // ==========================================================================
   // Checks
   // ==========================================================================
-  logic [31:0]      golden        [IMAGE_WORDS];
-  logic [31:0]      snapshot      [IMAGE_WORDS];
-  bit               snapshot_taken;
-  int unsigned      commits;
-  int unsigned      expected_beat;
-  int unsigned      beat_mismatches;
-  int unsigned      lockstep_mismatches;
-  bya_commit_beat_t primary_beats [$];
-  int unsigned      primary_cycles[$];
-  int unsigned      errors;
+  logic             [31:0] golden              [IMAGE_WORDS];
+  logic             [31:0] snapshot            [IMAGE_WORDS];
+  bit                      snapshot_taken;
+  int unsigned             commits;
+  int unsigned             expected_beat;
+  int unsigned             beat_mismatches;
+  int unsigned             lockstep_mismatches;
+  bya_commit_beat_t        primary_beats       [          $];
+  int unsigned             primary_cycles      [          $];
+  int unsigned             errors;
 
   function automatic void check(bit condition, string message);
     if (!condition) begin
@@ -141,7 +145,8 @@ module bya_core_model_smoke;
     if (beat.next_pc !== u_primary.trace[position].next_pc) return 1'b0;
     if (beat.last !== (expected_beat + 1 >= count)) return 1'b0;
     if (count != 0) begin
-      if (!beat.rd_valid || beat.rd_index !== u_primary.write_index[first+expected_beat]) return 1'b0;
+      if (!beat.rd_valid || beat.rd_index !== u_primary.write_index[first+expected_beat])
+        return 1'b0;
       if (beat.rd_value !== u_primary.write_value[first+expected_beat]) return 1'b0;
     end
     if (beat.last && beat.mem_valid && beat.mem_write) begin
@@ -154,9 +159,9 @@ module bya_core_model_smoke;
   // ==========================================================================
   // Port rules seen from outside
   // ==========================================================================
-  bya_fetch_req_t   fetch_waiting;
-  bya_data_req_t    data_waiting;
-  bit               beats_open;
+  bya_fetch_req_t fetch_waiting;
+  bya_data_req_t  data_waiting;
+  bit             beats_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,21 +197,21 @@ module bya_core_model_smoke;
   // ==========================================================================
   // Stimulus
   // ==========================================================================
-  logic [31:0]   fetch_pending[$];
-  int unsigned   fetch_delay  [$];
-  int unsigned   fetch_count;
-  int unsigned   load_count;
-  bit            data_busy;
-  int unsigned   data_delay;
-  bya_data_req_t data_held;
-  int unsigned   irq_delay;
-  int unsigned   restore_step;
-  bit            restore_running;
-  int unsigned   cycle;
+  logic          [31:0] fetch_pending   [$];
+  int unsigned          fetch_delay     [$];
+  int unsigned          fetch_count;
+  int unsigned          load_count;
+  bit                   data_busy;
+  int unsigned          data_delay;
+  bya_data_req_t        data_held;
+  int unsigned          irq_delay;
+  int unsigned          restore_step;
+  bit                   restore_running;
+  int unsigned          cycle;
 
   always @(posedge clk or negedge rst_n) begin
     bya_core_in_t next_in;
-    logic [31:0]  word;
+    logic [31:0] word;
     if (!rst_n) begin
       void'($urandom(seed));
       pri_in_q <= '0;
@@ -298,8 +303,8 @@ module bya_core_model_smoke;
           if (load_count == inject_load) next_in.data_rsp_data ^= 32'hFFFF_FFFF;
           if (load_count == inject_error) next_in.data_rsp_err = 1'b1;
           if (in_region(data_held.addr, DEV_BASE_RESET, DEV_MASK_RESET)) begin
-            sensor_reads[data_held.addr] = sensor_reads.exists(data_held.addr)
-                                         ? sensor_reads[data_held.addr] + 1 : 1;
+            sensor_reads[data_held.addr] = sensor_reads.exists(data_held.addr) ?
+                sensor_reads[data_held.addr] + 1 : 1;
           end
         end
       end
@@ -335,7 +340,7 @@ module bya_core_model_smoke;
           restore_q.value  <= snapshot[restore_step];
           restore_step++;
         end else begin
-          restore_q       <= '0;
+          restore_q <= '0;
           restore_running = 1'b0;
           restore_step    = IMAGE_WORDS + 1;
           golden          = snapshot;
@@ -363,6 +368,133 @@ module bya_core_model_smoke;
       end
     end
   end
+
+  // ==========================================================================
+  // Corruption points taken from the trace
+  // ==========================================================================
+  function automatic bit record_writes(int unsigned position, logic [IMAGE_IDX_W-1:0] word);
+    int unsigned first;
+    first = u_primary.trace[position].write_first;
+    for (
+        int unsigned write = first; write < first + u_primary.trace[position].write_count; write++
+    ) begin
+      if (u_primary.write_index[write] == word) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Image words whose value reaches the record's commit beats
+  function automatic logic [IMAGE_WORDS-1:0] read_words(int unsigned position);
+    logic [IMAGE_WORDS-1:0] words;
+    logic [           31:0] insn;
+    logic [            4:0] rd;
+    logic [            4:0] rs1;
+    logic [            4:0] rs2;
+    logic [            4:0] rs3;
+    logic [            6:0] funct7;
+    logic [IMAGE_IDX_W-1:0] result;
+    bit                     csr_access;
+    words  = '0;
+    insn   = u_primary.trace[position].insn;
+    rd     = insn[11:7];
+    rs1    = insn[19:15];
+    rs2    = insn[24:20];
+    rs3    = insn[31:27];
+    funct7 = insn[31:25];
+    if (u_primary.trace[position].trap) return words;
+
+    case (insn[6:0])
+      OPCODE_STORE_FP: words[f_index(rs2)] = 1'b1;
+      OPCODE_MADD, OPCODE_MSUB, OPCODE_NMSUB, OPCODE_NMADD: begin
+        if (record_writes(position, f_index(rd))) begin
+          words[f_index(rs1)] = 1'b1;
+          words[f_index(rs2)] = 1'b1;
+          words[f_index(rs3)] = 1'b1;
+        end
+      end
+      OPCODE_OP_FP: begin
+        result = funct7 inside {7'h50, 7'h60, 7'h70} ? x_index(rd) : f_index(rd);
+        if (result != 0 && record_writes(position, result)) begin
+          case (funct7)
+            7'h68, 7'h78: ;
+            7'h2C, 7'h60, 7'h70: words[f_index(rs1)] = 1'b1;
+            default: begin
+              words[f_index(rs1)] = 1'b1;
+              words[f_index(rs2)] = 1'b1;
+            end
+          endcase
+        end
+      end
+      OPCODE_SYSTEM: begin
+        csr_access = insn[14:12] != 3'd0 && insn[14:12] != 3'd4;
+        if (insn == MRET_WORD) begin
+          words[IMG_MEPC] = 1'b1;
+        end else if (csr_access && insn[31:20] == CSR_MEPC && rd != 0) begin
+          words[IMG_MEPC] = record_writes(position, x_index(rd));
+        end
+      end
+      default: ;
+    endcase
+    return words;
+  endfunction
+
+  // Spreads a seed over 32 bits, so that neighbouring seeds pick far apart
+  function automatic int unsigned mix(int unsigned value);
+    value = value ^ (value >> 16);
+    value = value * 32'h7FEB_352D;
+    value = value ^ (value >> 15);
+    value = value * 32'h846C_A68B;
+    return value ^ (value >> 16);
+  endfunction
+
+  // A read of an f register or of mepc, chosen by the seed, and a corruption
+  // point between that word's last write and the read. A point before the
+  // last write would be masked by the overwrite, so each word keeps the first
+  // record from which a corruption survives.
+  function automatic void pick_read_corruption(string kind);
+    int unsigned                   survive_from  [IMAGE_WORDS];
+    int unsigned                   read_at       [          $];
+    int unsigned                   read_index    [          $];
+    int unsigned                   first_at      [          $];
+    logic        [IMAGE_WORDS-1:0] wanted;
+    logic        [IMAGE_WORDS-1:0] words;
+    int unsigned                   choice;
+    int unsigned                   read_position;
+
+    wanted = '0;
+    if (kind == "mepc_read") begin
+      wanted[IMG_MEPC] = 1'b1;
+    end else begin
+      for (int unsigned number = 0; number < 32; number++) wanted[f_index(5'(number))] = 1'b1;
+    end
+    foreach (survive_from[word]) survive_from[word] = 1;
+    for (int unsigned position = 0; position < u_primary.trace_size; position++) begin
+      words = read_words(position) & wanted;
+      for (int unsigned word = 0; word < IMAGE_WORDS; word++) begin
+        if (words[word]) begin
+          read_at.push_back(position);
+          read_index.push_back(word);
+          first_at.push_back(survive_from[word]);
+        end
+      end
+      for (
+          int unsigned write = u_primary.trace[position].write_first;
+          write < u_primary.trace[position].write_first + u_primary.trace[position].write_count;
+          write++
+      ) begin
+        survive_from[u_primary.write_index[write]] = position + 1;
+      end
+    end
+    if (read_at.size() == 0) $fatal(1, "%s holds no read of the word to corrupt", program_name);
+
+    choice = mix(seed) % unsigned'(read_at.size());
+    corrupt_index = read_index[choice];
+    read_position = read_at[choice];
+    corrupt_at = first_at[choice] +
+        mix(seed ^ 32'h9E37_79B9) % (read_position - first_at[choice] + 1);
+    $display("smoke %s: image word %0d corrupted at record %0d, read at record %0d of %0d reads",
+             program_name, corrupt_index, corrupt_at, read_position, read_at.size());
+  endfunction
 
   // ==========================================================================
   // Test sequence
@@ -412,14 +544,8 @@ module bya_core_model_smoke;
         program_name = "pitch_irq";
         corrupt_at   = 5020;
       end
-      "main_corrupt_freg": begin
-        corrupt_at    = 2000;
-        corrupt_index = 47;
-      end
-      "main_corrupt_mepc": begin
-        corrupt_at    = 1180;
-        corrupt_index = 73;
-      end
+      "main_corrupt_freg": corrupt_kind = "f_read";
+      "main_corrupt_mepc": corrupt_kind = "mepc_read";
       "main_corrupt_commit": begin
         corrupt_at   = 1000;
         corrupt_kind = "commit";
@@ -503,6 +629,7 @@ module bya_core_model_smoke;
     u_checker.expect_access_fault = inject_error != 0 && !expect_model_errors;
     u_primary.expect_errors       = expect_model_errors;
     u_checker.expect_errors       = expect_model_errors;
+    if (corrupt_kind == "f_read" || corrupt_kind == "mepc_read") pick_read_corruption(corrupt_kind);
     if (corrupt_at != 0) begin
       case (corrupt_kind)
         "commit": u_primary.corrupt_commit(corrupt_at, 32'h0000_0100);
@@ -518,32 +645,36 @@ module bya_core_model_smoke;
     while (!(u_primary.finished() && u_checker.finished()) && cycle < CYCLE_LIMIT) @(posedge clk);
     repeat (DELAY + 4) @(posedge clk);
 
-    check(u_primary.finished() && u_checker.finished(),
-          $sformatf("cycle watchdog: %0d and %0d of %0d records after %0d cycles",
-                    u_primary.retired(), u_checker.retired(), u_primary.trace_length(), cycle));
-    check(read_word(32'h8000_FFFC)>>16 == 32'h600D,
-          $sformatf("done word 0x%08h", read_word(32'h8000_FFFC)));
+    check(u_primary.finished() && u_checker.finished(), $sformatf(
+          "cycle watchdog: %0d and %0d of %0d records after %0d cycles",
+          u_primary.retired(),
+          u_checker.retired(),
+          u_primary.trace_length(),
+          cycle
+          ));
+    check(read_word(32'h8000_FFFC) >> 16 == 32'h600D, $sformatf(
+          "done word 0x%08h", read_word(32'h8000_FFFC)));
     if (inject_error != 0) begin
-      check(beat_mismatches == 4, $sformatf("%0d beats differ from the trace, not the four of the trap entry",
-                                            beat_mismatches));
+      check(beat_mismatches == 4, $sformatf(
+            "%0d beats differ from the trace, not the four of the trap entry", beat_mismatches));
     end else if (corrupt_at == 0) begin
       check(beat_mismatches == 0, $sformatf("%0d beats differ from the trace", beat_mismatches));
-      check(lockstep_mismatches == 0,
-            $sformatf("%0d checker beats differ from the primary", lockstep_mismatches));
+      check(lockstep_mismatches == 0, $sformatf(
+            "%0d checker beats differ from the primary", lockstep_mismatches));
     end else begin
       check(lockstep_mismatches != 0, "the corrupted register never reached a commit");
     end
     if (restore_at == 0) begin
       foreach (sensor_reads[addr]) begin
-        check(sensor_reads[addr] == 1, $sformatf("sensor 0x%08h read %0d times", addr,
-                                                 sensor_reads[addr]));
+        check(sensor_reads[addr] == 1, $sformatf(
+              "sensor 0x%08h read %0d times", addr, sensor_reads[addr]));
       end
     end
     $display("smoke %s: %0d records, %0d commits, %0d cycles, %0d restores, %0d actuator writes",
              program_name, u_primary.trace_length(), u_primary.total_commits, cycle,
              u_primary.restore_count, actuator_writes);
-    $display("smoke %s: %0d beats off the trace, %0d checker beats off the primary",
-             program_name, beat_mismatches, lockstep_mismatches);
+    $display("smoke %s: %0d beats off the trace, %0d checker beats off the primary", program_name,
+             beat_mismatches, lockstep_mismatches);
     if (expect_model_errors) begin
       if (u_primary.error_count != 0) $display("TEST PASSED: %s", test_name);
       else $display("TEST FAILED: %s (the model reported nothing)", test_name);

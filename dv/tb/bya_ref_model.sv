@@ -6,49 +6,50 @@ module bya_ref_model
   import bya_pkg::*;
   import bya_tb_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic [63:0]      cycle_i,
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [63:0] cycle_i,
 
     input bya_commit_beat_t pri_commit_i,
     input bya_commit_beat_t chk_commit_i,
     input bya_data_req_t    pri_data_req_i,
     input bya_core_in_t     pri_core_in_i,
 
-    input logic             awvalid_i,
-    input logic             awready_i,
-    input logic [31:0]      awaddr_i,
-    input logic             wvalid_i,
-    input logic             wready_i,
-    input logic [31:0]      wdata_i,
-    input logic [3:0]       wstrb_i,
-    input logic             arvalid_i,
-    input logic             arready_i,
-    input logic [31:0]      araddr_i,
-    input logic [2:0]       arprot_i,
-    input logic             rvalid_i,
-    input logic             rready_i,
-    input logic [31:0]      rdata_i,
-    input logic [1:0]       rresp_i
+    input logic        awvalid_i,
+    input logic        awready_i,
+    input logic [31:0] awaddr_i,
+    input logic        wvalid_i,
+    input logic        wready_i,
+    input logic [31:0] wdata_i,
+    input logic [ 3:0] wstrb_i,
+    input logic        arvalid_i,
+    input logic        arready_i,
+    input logic [31:0] araddr_i,
+    input logic [ 2:0] arprot_i,
+    input logic        rvalid_i,
+    input logic        rready_i,
+    input logic [31:0] rdata_i,
+    input logic [ 1:0] rresp_i
 );
 
   // ==========================================================================
   // Configuration seen by the model
   // ==========================================================================
-  logic [31:0] dev_base     = DEV_BASE_RESET;
-  logic [31:0] dev_mask     = DEV_MASK_RESET;
-  logic [31:0] act_base     = ACT_BASE_RESET;
-  logic [31:0] act_mask     = ACT_MASK_RESET;
-  int unsigned interval     = INTERVAL_RESET;
-  bit          verbose;
+  logic        [31:0] dev_base = DEV_BASE_RESET;
+  logic        [31:0] dev_mask = DEV_MASK_RESET;
+  logic        [31:0] act_base = ACT_BASE_RESET;
+  logic        [31:0] act_mask = ACT_MASK_RESET;
+  int unsigned        interval = INTERVAL_RESET;
+  bit                 verbose;
   localparam int unsigned NO_INSTR = 32'hFFFF_FFFF;
-  bit          strict_replay = 1'b1;
-  bit          checker_may_lead;
+  localparam int unsigned HALT_SPANS_KEPT = 16;
+  bit                 strict_replay = 1'b1;
+  bit                 checker_may_lead;
 
-  int          error_count;
-  int unsigned delay        = DELAY_RESET;
-  logic [63:0] pri_beat_cycles [$];
-  int unsigned lag_errors;
+  int                 error_count;
+  int unsigned        delay = DELAY_RESET;
+  logic        [63:0] pri_beat_cycles      [$];
+  int unsigned        lag_errors;
 
   // ==========================================================================
   // Records
@@ -94,6 +95,7 @@ module bya_ref_model
     logic [31:0] addr;
     bit          valid;
     bit          issued;
+    bit          device;
   } load_request_t;
 
   typedef struct {
@@ -101,53 +103,74 @@ module bya_ref_model
     string       text;
   } suspect_t;
 
-  logic [31:0] memory        [logic [29:0]];
-  undo_t       undo_log      [$];
-  store_t      expected      [$];
-  store_t      released      [$];
-  suspect_t    suspects      [$];
+  // Close triggers of one instruction of the confirmed run
+  typedef struct {
+    bit          store;
+    bit          actuator;
+    bit          interrupt;
+    int unsigned interval;
+  } run_instr_t;
 
-  logic [31:0] aw_pending    [$];
-  logic [63:0] aw_pending_at [$];
-  store_t      w_pending     [$];
+  typedef struct {
+    logic [63:0] start;
+    logic [63:0] stop;
+    bit          open;
+    int unsigned idx;
+  } halt_span_t;
 
-  ar_t           ar_pending    [$];
-  devread_t      device_reads  [$];
-  int            final_read    [int unsigned];
-  int unsigned   device_loads;
-  load_request_t load_request;
+  logic          [31:0] memory                [logic          [29:0]];
+  undo_t                undo_log              [$];
+  store_t               expected              [$];
+  store_t               released              [$];
+  suspect_t             suspects              [$];
+
+  logic          [31:0] aw_pending            [$];
+  logic          [63:0] aw_pending_at         [$];
+  store_t               w_pending             [$];
+
+  ar_t                  ar_pending            [$];
+  devread_t             device_reads          [$];
+  int                   final_read            [int unsigned];
+  int unsigned          device_loads;
+  load_request_t        load_request;
 
   // A restore that escalates never resumes, so its restore point is judged
   // only once the primary commits again
-  int unsigned   restart_check_idx;
-  bit            restart_check_pending;
+  int unsigned          restart_check_idx;
+  bit                   restart_check_pending;
 
   // Side-effect-free device ranges, as the device model declares them
-  logic [31:0] latched_base  [$];
-  logic [31:0] latched_mask  [$];
+  logic          [31:0] latched_base          [$];
+  logic          [31:0] latched_mask          [$];
 
-  logic [31:0] first_pc      [int unsigned];
-  bit          first_irq     [int unsigned];
+  logic          [31:0] first_pc              [int unsigned];
+  bit                   first_irq             [int unsigned];
 
-  int unsigned pri_idx;
-  int unsigned chk_idx;
-  int unsigned pri_max_idx;
-  int unsigned committed_stores;
-  int unsigned committed_loads;
-  int unsigned rollbacks;
-  int unsigned interrupts;
-  int unsigned actuator_stores;
+  int unsigned          pri_idx;
+  int unsigned          chk_idx;
+  int unsigned          pri_max_idx;
+  int unsigned          committed_stores;
+  int unsigned          committed_loads;
+  int unsigned          rollbacks;
+  int unsigned          interrupts;
+  int unsigned          actuator_stores;
+
+  // Confirmed run, by instruction index, and the indices where the block
+  // must have ended an epoch (restore points and parameter loads)
+  run_instr_t           run_instrs            [$];
+  int unsigned          run_boundaries        [$];
+  halt_span_t           halt_spans            [$];
 
   // Epoch prediction from the triggers that the port shows
-  int unsigned epoch_count;
-  int unsigned epoch_stores;
-  logic [63:0] epoch_first_cycle;
-  int unsigned predicted_closes;
-  int unsigned lower_bound_closes;
+  int unsigned          epoch_count;
+  int unsigned          epoch_stores;
+  logic          [63:0] epoch_first_cycle;
+  int unsigned          predicted_closes;
+  int unsigned          lower_bound_closes;
 
   // Release latency of actuator writes
-  int unsigned release_max;
-  int unsigned release_count;
+  int unsigned          release_max;
+  int unsigned          release_count;
 
   // ==========================================================================
   // Helpers
@@ -208,13 +231,20 @@ module bya_ref_model
   function automatic void primary_store(bya_commit_beat_t beat);
     store_t store;
     logic [31:0] data;
-    store = '{pri_idx, {beat.mem_addr[31:2], 2'b00}, beat.mem_wdata, beat.mem_wstrb, cycle_i, '0,
-              in_region(beat.mem_addr, act_base, act_mask)};
+    store = '{
+        pri_idx,
+        {beat.mem_addr[31:2], 2'b00},
+        beat.mem_wdata,
+        beat.mem_wstrb,
+        cycle_i,
+        '0,
+        in_region(beat.mem_addr, act_base, act_mask)
+    };
     expected.push_back(store);
     committed_stores++;
     if (store.actuator) actuator_stores++;
     undo_log.push_back('{pri_idx, beat.mem_addr[31:2], mem_word(beat.mem_addr[31:2]),
-                         memory.exists(beat.mem_addr[31:2])});
+                       memory.exists(beat.mem_addr[31:2])});
     data = mem_word(beat.mem_addr[31:2]);
     for (int i = 0; i < 4; i++) if (beat.mem_wstrb[i]) data[8*i+:8] = beat.mem_wdata[8*i+:8];
     memory[beat.mem_addr[31:2]] = data;
@@ -222,36 +252,59 @@ module bya_ref_model
 
   // A device load takes the newest read made for its instruction at its
   // address: a fresh read, or the logged one that replay answers with.
+  // A load is classed by the regions in force when its read was issued,
+  // because a parameter load can move its address between issue and commit.
   function automatic void primary_load(bya_commit_beat_t beat);
-    logic [31:0] word;
-    devread_t    read;
-    int          position;
+    logic     [31:0] word;
+    devread_t        read;
+    int              position;
+    bit              device;
     committed_loads++;
-    if (device_class(beat.mem_addr)) begin
+    device = device_class(beat.mem_addr);
+    if (load_request.valid && load_request.issued && load_request.idx == pri_idx) begin
+      device = load_request.device;
+    end
+    if (device) begin
       device_loads++;
       position = find_device_read(pri_idx, beat.mem_addr);
       if (position < 0) begin
-        suspects.push_back('{pri_idx, $sformatf(
-                           "device load at instruction %0d (0x%08x) has no AXI read",
-                           pri_idx, beat.mem_addr)});
+        suspects.push_back('{pri_idx,
+                           $sformatf(
+                               "device load at instruction %0d (0x%08x) has no AXI read",
+                               pri_idx,
+                               beat.mem_addr
+                           )
+                           });
         return;
       end
       final_read[pri_idx] = position;
       read = device_reads[position];
-      if (beat.rd_valid &&
-          !load_matches(beat.rd_value, read.data, beat.mem_size, beat.mem_addr[1:0])) begin
-        suspects.push_back('{pri_idx, $sformatf(
-                           "device load at instruction %0d got 0x%08x, device returned 0x%08x",
-                           pri_idx, beat.rd_value, read.data)});
+      if (beat.rd_valid && !load_matches(
+              beat.rd_value, read.data, beat.mem_size, beat.mem_addr[1:0]
+          )) begin
+        suspects.push_back('{pri_idx,
+                           $sformatf(
+                               "device load at instruction %0d got 0x%08x, device returned 0x%08x",
+                               pri_idx,
+                               beat.rd_value,
+                               read.data
+                           )
+                           });
       end
       return;
     end
     if (!beat.rd_valid) return;
     word = mem_word(beat.mem_addr[31:2]);
     if (!load_matches(beat.rd_value, word, beat.mem_size, beat.mem_addr[1:0])) begin
-      suspects.push_back('{pri_idx, $sformatf(
-                         "load at instruction %0d from 0x%08x got 0x%08x, in-order memory 0x%08x",
-                         pri_idx, beat.mem_addr, beat.rd_value, word)});
+      suspects.push_back('{pri_idx,
+                         $sformatf(
+                             "load at instruction %0d from 0x%08x got 0x%08x, in-order memory 0x%08x",
+                             pri_idx,
+                             beat.mem_addr,
+                             beat.rd_value,
+                             word
+                         )
+                         });
     end
   endfunction
 
@@ -288,6 +341,47 @@ module bya_ref_model
     end
   endfunction
 
+  // The last execution of each instruction index is the confirmed one
+  function automatic void record_run(bya_commit_beat_t beat);
+    run_instr_t instr;
+    instr.store     = beat.mem_valid && beat.mem_write && !beat.trap;
+    instr.actuator  = instr.store && in_region(beat.mem_addr, act_base, act_mask);
+    instr.interrupt = beat.trap && beat.interrupt;
+    instr.interval  = (interval == 0) ? INTERVAL_MAX : interval;
+    while (run_instrs.size() > pri_idx) void'(run_instrs.pop_back());
+    while (run_instrs.size() < pri_idx) run_instrs.push_back('{1'b0, 1'b0, 1'b0, INTERVAL_MAX});
+    run_instrs.push_back(instr);
+  endfunction
+
+  // A parameter load happens with the primary halted and its open epoch
+  // empty, somewhere after the last poll that saw the apply pending and no
+  // later than the first that saw it done. The longest halt that overlaps
+  // those polls holds it, and instructions from that halt on ran under the
+  // new interval.
+  function automatic void apply_loaded(logic [63:0] pending_seen, logic [63:0] done_seen,
+                                       int unsigned new_interval);
+    int          best;
+    int unsigned boundary;
+    best = -1;
+    foreach (halt_spans[i]) begin
+      if (halt_spans[i].start <= done_seen && (halt_spans[i].open || halt_spans[i].stop > pending_seen)) begin
+        if (best < 0 || halt_spans[i].stop - halt_spans[i].start >
+                        halt_spans[best].stop - halt_spans[best].start)
+          best = i;
+      end
+    end
+    interval = new_interval;
+    if (best < 0) begin
+      fail("parameter load with no halt of the primary around it");
+      return;
+    end
+    boundary = halt_spans[best].idx;
+    for (int i = int'(boundary); i < int'(run_instrs.size()); i++) begin
+      run_instrs[i].interval = (new_interval == 0) ? INTERVAL_MAX : new_interval;
+    end
+    run_boundaries.push_back(boundary);
+  endfunction
+
   // Re-executed instructions repeat the first run's PCs and interrupt entries
   function automatic void check_replay(bya_commit_beat_t beat);
     bit is_irq;
@@ -299,8 +393,14 @@ module bya_ref_model
     end
     if (!strict_replay) return;
     if (first_pc[pri_idx] != beat.pc || first_irq[pri_idx] != is_irq) begin
-      fail($sformatf("re-executed instruction %0d: pc 0x%08x interrupt %0b, first run 0x%08x %0b",
-                     pri_idx, beat.pc, is_irq, first_pc[pri_idx], first_irq[pri_idx]));
+      fail($sformatf(
+           "re-executed instruction %0d: pc 0x%08x interrupt %0b, first run 0x%08x %0b",
+           pri_idx,
+           beat.pc,
+           is_irq,
+           first_pc[pri_idx],
+           first_irq[pri_idx]
+           ));
     end
   endfunction
 
@@ -316,12 +416,12 @@ module bya_ref_model
     int unsigned dropped;
     rollbacks++;
     if (verbose) $display("ref: rollback to instruction %0d at cycle %0d", restart_idx, cycle_i);
-    if (restart_idx > pri_idx) fail($sformatf("rollback to %0d ahead of the primary at %0d",
-                                              restart_idx, pri_idx));
+    if (restart_idx > pri_idx)
+      fail($sformatf("rollback to %0d ahead of the primary at %0d", restart_idx, pri_idx));
     foreach (released[i]) begin
       if (released[i].idx >= restart_idx) begin
-        fail($sformatf("store of instruction %0d reached AXI and was then rolled back",
-                       released[i].idx));
+        fail($sformatf(
+             "store of instruction %0d reached AXI and was then rolled back", released[i].idx));
       end
     end
     dropped = 0;
@@ -335,13 +435,16 @@ module bya_ref_model
       void'(undo_log.pop_back());
     end
     suspects = suspects.find(item) with (item.idx < restart_idx);
+    while (run_instrs.size() > restart_idx) void'(run_instrs.pop_back());
+    run_boundaries = run_boundaries.find(item) with (item < restart_idx);
+    run_boundaries.push_back(restart_idx);
     foreach (final_read[idx]) if (idx >= restart_idx) final_read.delete(idx);
     restart_check_idx     = restart_idx;
     restart_check_pending = 1'b1;
-    pri_idx = restart_idx;
-    chk_idx = checker_idx;
-    epoch_count  = 0;
-    epoch_stores = 0;
+    pri_idx               = restart_idx;
+    chk_idx               = checker_idx;
+    epoch_count           = 0;
+    epoch_stores          = 0;
     if (verbose) $display("ref: %0d unconfirmed stores discarded", dropped);
   endfunction
 
@@ -349,19 +452,29 @@ module bya_ref_model
   // Monitors
   // ==========================================================================
   always @(posedge clk_i or negedge rst_ni) begin
-    store_t store;
+    store_t   store;
     devread_t read;
     if (!rst_ni) begin
       aw_pending.delete();
       aw_pending_at.delete();
       w_pending.delete();
       ar_pending.delete();
-      load_request = '{0, '0, 1'b0, 1'b0};
+      load_request = '{0, '0, 1'b0, 1'b0, 1'b0};
     end else begin
       // Load request of the primary, for the instruction that commits next
       if (pri_data_req_i.valid && pri_core_in_i.data_ready && !pri_core_in_i.halt &&
           !pri_data_req_i.write) begin
-        load_request = '{pri_idx, pri_data_req_i.addr, 1'b1, 1'b0};
+        load_request = '{pri_idx, pri_data_req_i.addr, 1'b1, 1'b0, 1'b0};
+      end
+
+      // Stretches of the primary's halt, for the cycle of a parameter load
+      if (pri_core_in_i.halt && (halt_spans.size() == 0 || !halt_spans[$].open)) begin
+        halt_spans.push_back('{cycle_i, cycle_i, 1'b1, pri_idx});
+        if (halt_spans.size() > HALT_SPANS_KEPT) void'(halt_spans.pop_front());
+      end
+      if (halt_spans.size() != 0 && halt_spans[$].open) begin
+        halt_spans[$].stop = cycle_i;
+        if (!pri_core_in_i.halt) halt_spans[$].open = 1'b0;
       end
 
       // The checker repeats every primary beat exactly D cycles later
@@ -370,8 +483,12 @@ module bya_ref_model
         if (pri_beat_cycles.size() == 0) begin
           if (!checker_may_lead) fail("checker beat with no primary beat ahead of it");
         end else if (cycle_i - pri_beat_cycles[0] != 64'(delay)) begin
-          if (lag_errors < 5) fail($sformatf("checker beat %0d cycles after the primary's, D is %0d",
-                                             cycle_i - pri_beat_cycles[0], delay));
+          if (lag_errors < 5)
+            fail($sformatf(
+                 "checker beat %0d cycles after the primary's, D is %0d",
+                 cycle_i - pri_beat_cycles[0],
+                 delay
+                 ));
           lag_errors++;
           void'(pri_beat_cycles.pop_front());
         end else begin
@@ -393,8 +510,9 @@ module bya_ref_model
           else primary_load(pri_commit_i);
         end
         predict_close(pri_commit_i, pri_commit_i.mem_valid && pri_commit_i.mem_write,
-                      pri_commit_i.mem_valid && pri_commit_i.mem_write &&
-                      in_region(pri_commit_i.mem_addr, act_base, act_mask));
+                      pri_commit_i.mem_valid && pri_commit_i.mem_write && in_region(
+                      pri_commit_i.mem_addr, act_base, act_mask));
+        record_run(pri_commit_i);
         pri_idx++;
         if (pri_idx > pri_max_idx) pri_max_idx = pri_idx;
       end else begin
@@ -427,6 +545,7 @@ module bya_ref_model
         if (!arprot_i[2] && load_request.valid && !load_request.issued) begin
           ar.idx = load_request.idx;
           load_request.issued = 1'b1;
+          load_request.device = ar.device;
         end
         if (ar.device) begin
           ar.side_effect = side_effecting(araddr_i);
@@ -439,7 +558,7 @@ module bya_ref_model
           fail("read response with no read outstanding");
         end else begin
           ar_t ar;
-          ar = ar_pending.pop_front();
+          ar   = ar_pending.pop_front();
           read = '{ar.addr, rdata_i, rresp_i, cycle_i, ar.idx, ar.side_effect, ar.reported};
           if (ar.device) device_reads.push_back(read);
         end
@@ -454,16 +573,24 @@ module bya_ref_model
     foreach (device_reads[i]) begin
       if (device_reads[i].side_effect && !device_reads[i].reported &&
           device_reads[i].idx != NO_INSTR && device_reads[i].idx > restart_idx) begin
-        fail($sformatf("device: side-effecting register 0x%08x read for instruction %0d while older instructions were unconfirmed (rollback to %0d)",
-                       device_reads[i].addr, device_reads[i].idx, restart_idx));
+        fail($sformatf(
+             "device: side-effecting register 0x%08x read for instruction %0d while older instructions were unconfirmed (rollback to %0d)",
+             device_reads[i].addr,
+             device_reads[i].idx,
+             restart_idx
+             ));
         device_reads[i].reported = 1'b1;
       end
     end
     foreach (ar_pending[i]) begin
       if (ar_pending[i].side_effect && !ar_pending[i].reported && ar_pending[i].idx != NO_INSTR &&
           ar_pending[i].idx > restart_idx) begin
-        fail($sformatf("device: side-effecting register 0x%08x read for instruction %0d while older instructions were unconfirmed (rollback to %0d)",
-                       ar_pending[i].addr, ar_pending[i].idx, restart_idx));
+        fail($sformatf(
+             "device: side-effecting register 0x%08x read for instruction %0d while older instructions were unconfirmed (rollback to %0d)",
+             ar_pending[i].addr,
+             ar_pending[i].idx,
+             restart_idx
+             ));
         ar_pending[i].reported = 1'b1;
       end
     end
@@ -474,22 +601,31 @@ module bya_ref_model
   function automatic void check_device_ar(ar_t ar);
     if (!ar.side_effect) return;
     if (ar.idx == NO_INSTR) begin
-      fail($sformatf("device: read of side-effecting register 0x%08x with no load request",
-                     ar.addr));
+      fail($sformatf("device: read of side-effecting register 0x%08x with no load request", ar.addr
+           ));
       return;
     end
     foreach (ar_pending[i]) begin
       if (ar_pending[i].side_effect && ar_pending[i].idx == ar.idx &&
           ar_pending[i].addr[31:2] == ar.addr[31:2]) begin
-        fail($sformatf("device: second read of side-effecting register 0x%08x for instruction %0d",
-                       ar.addr, ar.idx));
+        fail($sformatf(
+             "device: second read of side-effecting register 0x%08x for instruction %0d",
+             ar.addr,
+             ar.idx
+             ));
         return;
       end
     end
-    if (find_device_read(ar.idx, ar.addr) >= 0 &&
-        device_reads[find_device_read(ar.idx, ar.addr)].side_effect) begin
-      fail($sformatf("device: second read of side-effecting register 0x%08x for instruction %0d",
-                     ar.addr, ar.idx));
+    if (find_device_read(
+            ar.idx, ar.addr
+        ) >= 0 && device_reads[find_device_read(
+            ar.idx, ar.addr
+        )].side_effect) begin
+      fail($sformatf(
+           "device: second read of side-effecting register 0x%08x for instruction %0d",
+           ar.addr,
+           ar.idx
+           ));
     end
   endfunction
 
@@ -498,21 +634,36 @@ module bya_ref_model
     int unsigned position;
     position = released.size();
     if (position >= expected.size()) begin
-      fail($sformatf("AXI write 0x%08x data 0x%08x strobes %b matches no committed store",
-                     seen.addr, seen.data, seen.strb));
+      fail($sformatf(
+           "AXI write 0x%08x data 0x%08x strobes %b matches no committed store",
+           seen.addr,
+           seen.data,
+           seen.strb
+           ));
       return;
     end
     want = expected[position];
     if (seen.addr[31:2] != want.addr[31:2] || seen.strb != want.strb ||
         ((seen.data ^ want.data) & {{8{want.strb[3]}}, {8{want.strb[2]}}, {8{want.strb[1]}},
                                     {8{want.strb[0]}}}) != 0) begin
-      fail($sformatf("AXI write %0d: 0x%08x/0x%08x/%b, expected store of instruction %0d 0x%08x/0x%08x/%b",
-                     position, seen.addr, seen.data, seen.strb, want.idx, want.addr, want.data,
-                     want.strb));
+      fail($sformatf(
+           "AXI write %0d: 0x%08x/0x%08x/%b, expected store of instruction %0d 0x%08x/0x%08x/%b",
+           position,
+           seen.addr,
+           seen.data,
+           seen.strb,
+           want.idx,
+           want.addr,
+           want.data,
+           want.strb
+           ));
     end
     if (chk_idx <= want.idx) begin
-      fail($sformatf("store of instruction %0d on AXI before the checker committed it (checker at %0d)",
-                     want.idx, chk_idx));
+      fail($sformatf(
+           "store of instruction %0d on AXI before the checker committed it (checker at %0d)",
+           want.idx,
+           chk_idx
+           ));
     end
     want.aw_cycle = seen.aw_cycle;
     released.push_back(want);
@@ -539,6 +690,9 @@ module bya_ref_model
     first_pc.delete();
     first_irq.delete();
     pri_beat_cycles.delete();
+    run_instrs.delete();
+    run_boundaries.delete();
+    halt_spans.delete();
     device_loads     = 0;
     pri_idx          = 0;
     chk_idx          = 0;
@@ -579,10 +733,40 @@ module bya_ref_model
     end
     foreach (suspects[i]) fail(suspects[i].text);
     check_side_effects();
-    lower_bound_closes = (pri_idx + interval - 1) / interval;
-    if (actuator_stores + interrupts > lower_bound_closes) begin
-      lower_bound_closes = actuator_stores + interrupts;
+    lower_bound_closes = minimum_epochs();
+  endfunction
+
+  // Fewest epochs that can hold the confirmed run. Each instruction counts
+  // once, however often it was executed. An epoch is extended as far as the
+  // count, store count, actuator and interrupt triggers allow, and ends at
+  // every restore point and parameter load. The other triggers only close
+  // epochs earlier, so no legal run confirms fewer.
+  function automatic int unsigned minimum_epochs();
+    int unsigned epochs;
+    int unsigned count;
+    int unsigned stores;
+    bit          boundary[int unsigned];
+    epochs = 0;
+    count  = 0;
+    stores = 0;
+    foreach (run_boundaries[i]) boundary[run_boundaries[i]] = 1'b1;
+    foreach (run_instrs[i]) begin
+      if (boundary.exists(i) && count != 0) begin
+        epochs++;
+        count  = 0;
+        stores = 0;
+      end
+      count++;
+      if (run_instrs[i].store) stores++;
+      if (count >= run_instrs[i].interval || stores >= EPOCH_STORE_LIMIT || run_instrs[i].actuator ||
+          run_instrs[i].interrupt) begin
+        epochs++;
+        count  = 0;
+        stores = 0;
+      end
     end
+    if (count != 0) epochs++;
+    return epochs;
   endfunction
 
   // Every read of a side-effecting register feeds the committed instruction
@@ -595,8 +779,12 @@ module bya_ref_model
       if (!device_reads[i].side_effect) continue;
       if (!final_read.exists(device_reads[i].idx) || final_read[device_reads[i].idx] != i) begin
         if (lost < 8) begin
-          fail($sformatf("device: read of side-effecting register 0x%08x (data 0x%08x) for instruction %0d is not taken by a confirmed commit",
-                         device_reads[i].addr, device_reads[i].data, device_reads[i].idx));
+          fail($sformatf(
+               "device: read of side-effecting register 0x%08x (data 0x%08x) for instruction %0d is not taken by a confirmed commit",
+               device_reads[i].addr,
+               device_reads[i].data,
+               device_reads[i].idx
+               ));
         end
         lost++;
       end
@@ -618,10 +806,11 @@ module bya_ref_model
   endfunction
 
   function automatic void summary();
-    $display("ref: instructions %0d, stores %0d (released %0d, actuator %0d), loads %0d",
-             pri_idx, committed_stores, released.size(), actuator_stores, committed_loads);
-    $display("ref: device reads %0d (%0d side-effecting), interrupts %0d, rollbacks %0d, predicted closes %0d",
-             device_reads.size(), side_effect_reads(), interrupts, rollbacks, predicted_closes);
+    $display("ref: instructions %0d, stores %0d (released %0d, actuator %0d), loads %0d", pri_idx,
+             committed_stores, released.size(), actuator_stores, committed_loads);
+    $display(
+        "ref: device reads %0d (%0d side-effecting), interrupts %0d, rollbacks %0d, predicted closes %0d",
+        device_reads.size(), side_effect_reads(), interrupts, rollbacks, predicted_closes);
     $display("ref: errors %0d", error_count);
   endfunction
 

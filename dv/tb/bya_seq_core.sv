@@ -39,7 +39,9 @@ module bya_seq_core
     INJ_REGISTER,
     INJ_HANG,
     INJ_REQUEST,
-    INJ_ADDRESS
+    INJ_ADDRESS,
+    INJ_REQUEST_SIZE,
+    INJ_FETCH
   } inject_kind_e;
 
   typedef struct {
@@ -56,47 +58,54 @@ module bya_seq_core
     logic [31:0] value;
   } undo_t;
 
-  seq_op_t          program_ops[$];
-  inject_t          injections[$];
-  bit               fetch_enable;
-  int               error_count;
-  bit               expect_access_fault;
-  bit               check_device_loads;
-  int unsigned      rewind_count;
-  int unsigned      access_faults;
+  seq_op_t                 program_ops         [          $];
+  inject_t                 injections          [          $];
+  bit                      fetch_enable;
+  int                      error_count;
+  bit                      expect_access_fault;
+  bit                      check_device_loads;
+  int unsigned             rewind_count;
+  int unsigned             access_faults;
+  int unsigned             wrong_fetch_words;
+
+  // Instruction words a test has placed in memory, by PC
+  logic             [31:0] program_words       [logic         [31:0]];
 
   // ==========================================================================
   // Architectural state
   // ==========================================================================
-  logic      [31:0] image       [IMAGE_WORDS];
-  logic      [31:0] clean_image [IMAGE_WORDS];
-  undo_t            undo_log    [$];
-  bya_commit_beat_t beats       [$];
+  logic             [31:0] image               [IMAGE_WORDS];
+  logic             [31:0] clean_image         [IMAGE_WORDS];
+  undo_t                   undo_log            [          $];
+  bya_commit_beat_t        beats               [          $];
 
-  state_e           state;
-  int unsigned      retired_count;
-  int unsigned      op_index;
-  int               handler_step;
-  int unsigned      gap_left;
-  logic      [31:0] fetch_pc;
-  logic      [31:0] load_value;
-  logic      [31:0] clean_load_value;
-  logic      [31:0] request_mask;
-  logic      [31:0] address_mask;
-  bit               restore_seen;
-  bit               at_boundary;
-  bit               rewind_failed;
+  state_e                  state;
+  int unsigned             retired_count;
+  int unsigned             op_index;
+  int                      handler_step;
+  int unsigned             gap_left;
+  logic             [31:0] fetch_pc;
+  logic             [31:0] load_value;
+  logic             [31:0] clean_load_value;
+  logic             [31:0] request_mask;
+  logic             [31:0] address_mask;
+  logic             [ 1:0] request_size_mask;
+  logic             [31:0] fetch_mask;
+  logic             [31:0] word_difference;
+  bit                      restore_seen;
+  bit                      at_boundary;
+  bit                      rewind_failed;
 
-  bya_commit_beat_t beat_q;
-  logic             fetch_valid_q;
-  logic      [31:0] fetch_addr_q;
-  bya_data_req_t    data_req_q;
+  bya_commit_beat_t        beat_q;
+  logic                    fetch_valid_q;
+  logic             [31:0] fetch_addr_q;
+  bya_data_req_t           data_req_q;
 
   // ==========================================================================
   // Test interface
   // ==========================================================================
   function automatic void load_program(seq_op_t ops[$], bit with_fetch);
-    program_ops  = ops;
+    program_ops = ops;
     program_ops.push_back(op_wfi());
     fetch_enable = with_fetch;
   endfunction
@@ -114,8 +123,28 @@ module bya_seq_core
     injections.push_back('{INJ_LOAD, at_instr, 0, xor_mask, 0});
   endfunction
 
-  function automatic void corrupt_request(int unsigned at_instr, logic [31:0] xor_mask);
-    injections.push_back('{INJ_REQUEST, at_instr, 0, xor_mask, 0});
+  // Address of a data request only; the commit keeps the program's address
+  function automatic void corrupt_request(int unsigned at_instr, logic [31:0] xor_mask,
+                                          int unsigned rewinds = 0);
+    injections.push_back('{INJ_REQUEST, at_instr, 0, xor_mask, rewinds});
+  endfunction
+
+  // Size of a data request only; the commit keeps the program's size
+  function automatic void corrupt_request_size(int unsigned at_instr, logic [1:0] size_xor,
+                                               int unsigned rewinds = 0);
+    injections.push_back('{INJ_REQUEST_SIZE, at_instr, 0, 32'(size_xor), rewinds});
+  endfunction
+
+  // Fetch address of an instruction. Every core that receives a word other
+  // than the one the test placed at the PC executes the program's
+  // instruction with its result XORed by the difference of the two words.
+  function automatic void corrupt_fetch(int unsigned at_instr, logic [31:0] xor_mask,
+                                        int unsigned rewinds = 0);
+    injections.push_back('{INJ_FETCH, at_instr, 0, xor_mask, rewinds});
+  endfunction
+
+  function automatic void set_program_word(logic [31:0] pc, logic [31:0] word);
+    program_words[pc] = word;
   endfunction
 
   // Address of a load or store, in its request and its commit, as from a
@@ -197,11 +226,11 @@ module bya_seq_core
     bya_commit_beat_t beat;
     logic [31:0] pc;
     logic [31:0] status;
-    pc     = current_pc();
-    status = image[IMG_MSTATUS];
-    status = (status & ~32'h0000_0088) | (status[3] ? 32'h80 : 32'h0) | 32'h0000_1800;
-    beat = blank_beat(pc, HANDLER_BASE);
-    beat.last = 1'b0;
+    pc            = current_pc();
+    status        = image[IMG_MSTATUS];
+    status        = (status & ~32'h0000_0088) | (status[3] ? 32'h80 : 32'h0) | 32'h0000_1800;
+    beat          = blank_beat(pc, HANDLER_BASE);
+    beat.last     = 1'b0;
     beat.rd_valid = 1'b1;
     beat.rd_index = IMG_MEPC;
     beat.rd_value = pc;
@@ -257,7 +286,7 @@ module bya_seq_core
   function automatic void build_op(seq_op_t op);
     bya_commit_beat_t beat;
     logic [31:0] pc;
-    pc   = current_pc();
+    pc = current_pc();
     beat = blank_beat(pc, pc + 4);
     beat.last = 1'b1;
     case (op.kind)
@@ -287,7 +316,7 @@ module bya_seq_core
         beat.mem_wdata = op.imm + src_value(op.src);
         beat.mem_wstrb = op.wstrb;
       end
-      OP_WFI: beat.wfi = (op.src == 0) || (src_value(op.src) == 0);
+      OP_WFI:  beat.wfi = (op.src == 0) || (src_value(op.src) == 0);
       OP_CSR_MULTI: begin
         beat.last     = 1'b0;
         beat.rd_valid = 1'b1;
@@ -335,6 +364,21 @@ module bya_seq_core
     else beats[$].next_pc ^= mask;
   endfunction
 
+  // A wrong instruction word changes the result: the first image word, else
+  // the store data. An instruction with neither hides it.
+  function automatic void apply_word_difference();
+    if (word_difference == '0) return;
+    foreach (beats[i]) begin
+      if (beats[i].rd_valid) begin
+        beats[i].rd_value ^= word_difference;
+        word_difference = '0;
+        return;
+      end
+    end
+    if (beats[$].mem_valid && beats[$].mem_write) beats[$].mem_wdata ^= word_difference;
+    word_difference = '0;
+  endfunction
+
   // ==========================================================================
   // Instruction boundary
   // ==========================================================================
@@ -350,6 +394,9 @@ module bya_seq_core
     if (take_injection(INJ_REGISTER, mask, index)) image[index] ^= mask;
     if (!take_injection(INJ_REQUEST, request_mask, index)) request_mask = '0;
     if (!take_injection(INJ_ADDRESS, address_mask, index)) address_mask = '0;
+    if (take_injection(INJ_REQUEST_SIZE, mask, index)) request_size_mask = mask[1:0];
+    else request_size_mask = '0;
+    if (!take_injection(INJ_FETCH, fetch_mask, index)) fetch_mask = '0;
     if (handler_step < 0 && op_index >= program_ops.size()) begin
       state = S_DONE;
       return;
@@ -383,6 +430,7 @@ module bya_seq_core
     seq_op_t op;
     if (handler_step >= 0) begin
       build_handler_step();
+      apply_word_difference();
       apply_commit_injection();
       state = S_BEAT;
       return;
@@ -393,6 +441,7 @@ module bya_seq_core
       return;
     end
     build_op(op);
+    apply_word_difference();
     apply_commit_injection();
     state = S_BEAT;
   endfunction
@@ -489,16 +538,19 @@ module bya_seq_core
       clean_image     = image;
       undo_log.delete();
       beats.delete();
-      state         = S_NEXT;
-      retired_count = 0;
-      op_index      = 0;
-      handler_step  = -1;
-      gap_left      = 0;
-      request_mask  = '0;
-      address_mask  = '0;
-      restore_seen  = 1'b0;
-      at_boundary   = 1'b0;
-      rewind_failed = 1'b0;
+      state             = S_NEXT;
+      retired_count     = 0;
+      op_index          = 0;
+      handler_step      = -1;
+      gap_left          = 0;
+      request_mask      = '0;
+      address_mask      = '0;
+      request_size_mask = '0;
+      fetch_mask        = '0;
+      word_difference   = '0;
+      restore_seen      = 1'b0;
+      at_boundary       = 1'b0;
+      rewind_failed     = 1'b0;
       beat_q        <= '0;
       fetch_valid_q <= 1'b0;
       fetch_addr_q  <= '0;
@@ -512,8 +564,9 @@ module bya_seq_core
       if (restore_i.active) begin
         if (restore_i.write) image[restore_i.index] = restore_i.value;
         beats.delete();
-        restore_seen = 1'b1;
-        state        = S_NEXT;
+        word_difference = '0;
+        restore_seen    = 1'b1;
+        state           = S_NEXT;
       end else begin
         if (restore_seen) begin
           restore_seen = 1'b0;
@@ -551,6 +604,12 @@ module bya_seq_core
               apply_commit_injection();
               state = S_BEAT;
             end else begin
+              if (program_words.exists(
+                      fetch_pc
+                  ) && core_in_i.fetch_rsp_data !== program_words[fetch_pc]) begin
+                word_difference = core_in_i.fetch_rsp_data ^ program_words[fetch_pc];
+                wrong_fetch_words++;
+              end
               after_fetch();
             end
           end
@@ -574,6 +633,7 @@ module bya_seq_core
               end
               build_op(op);
             end
+            apply_word_difference();
             apply_commit_injection();
             state = S_BEAT;
           end
@@ -608,14 +668,17 @@ module bya_seq_core
 
       beat_q        <= (state == S_BEAT && beats.size() != 0) ? beats[0] : '0;
       fetch_valid_q <= (state == S_FREQ);
-      fetch_addr_q  <= fetch_pc;
+      fetch_addr_q  <= fetch_pc ^ fetch_mask;
       if (state == S_DREQ) begin
         op = program_ops[op_index];
         data_req_q.valid <= 1'b1;
         data_req_q.write <= (op.kind == OP_STORE);
-        data_req_q.size  <= (op.kind == OP_STORE) ? store_size(op.wstrb) : op.size;
-        data_req_q.addr  <= ((op.kind == OP_STORE) ? store_addr(op.addr ^ address_mask, op.wstrb) :
-                             op.addr ^ address_mask) ^ request_mask;
+        data_req_q.size <= ((op.kind == OP_STORE) ? store_size(
+            op.wstrb
+        ) : op.size) ^ request_size_mask;
+        data_req_q.addr <= ((op.kind == OP_STORE) ? store_addr(
+            op.addr ^ address_mask, op.wstrb
+        ) : op.addr ^ address_mask) ^ request_mask;
       end else begin
         data_req_q <= '0;
       end

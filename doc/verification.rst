@@ -174,10 +174,8 @@ replay log's high-water mark and its close.
 a bounded proof with its depth or a cover with its depth. Only a run that
 ends in PASS counts. An error, a failed assertion, an unknown result and a
 time-out (1,200 s a task by default) each fail the target. The results of
-the last run, on the merged design with four tasks at a time
-(``FORMAL_JOBS=4``), are listed in the following table. The store FIFO and
-replay log harnesses were updated by their designers for the new ports. The
-whole run took 7 minutes 19 seconds.
+the last run, with four tasks at a time (``FORMAL_JOBS=4``), are listed in
+the following table. The whole run took 46 seconds.
 
 .. table:: Formal tasks (make formal)
 
@@ -186,32 +184,46 @@ whole run took 7 minutes 19 seconds.
    ============== =========== ============================== ============= ==============
    stagger line   d1          Primary register, checker      Full proof    Proved, 2 s
                               bundle delayed by D, halt
-   stagger line   d2          Same, D = 2                    Full proof    Proved, 10 s
-   stagger line   d3          Same, D = 3                    Full proof    Proved, 20 s
-   store FIFO     order_bmc3  Store order on AXI, only       Bounded, 20   Passed, 439 s
-                              confirmed stores, drain bound
-   store FIFO     fwd_bmc3    Forwarded load data            Bounded, 18   Passed, 305 s
-   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 20 s
-   replay log     replay_bmc3 Replay once and in order       Bounded, 14   Passed, 68 s
-   replay log     reach       Three reachability covers      Cover, 30     Reached, 40 s
+   stagger line   d2          Same, D = 2                    Full proof    Proved, 7 s
+   stagger line   d3          Same, D = 3                    Full proof    Proved, 13 s
+   store FIFO     order       Store order on AXI, only       Full proof    Proved, 12 s
+                              confirmed stores, each once,
+                              drain bound
+   store FIFO     fwd         Forwarded load data equals     Full proof    Proved, 28 s
+                              in-order memory
+   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 21 s
+   replay log     replay_bmc3 Replay once and in order       Bounded, 14   Passed, 34 s
+   replay log     reach       Three reachability covers      Cover, 30     Reached, 23 s
    ============== =========== ============================== ============= ==============
 
-The stagger line proofs are made at a line of four entries. The store FIFO
-and replay log harnesses use four-entry FIFOs. An earlier run of the same
-tasks one after another, on the machine loaded by other work, took 34
-minutes.
+The stagger line proofs are made at a line of four entries by PDR. The
+store FIFO and replay log harnesses use four-entry FIFOs. The two store FIFO
+proofs are 2-induction (smtbmc with bitwuzla) with strengthening invariants
+in the harness that tie the shadow model to the unit's pointers, entries and
+epoch counts, byte ages and superseded bits, write channels, request state,
+read queue and forwarding pipeline. The forwarding task assumes the order
+properties, which the order task proves. The invariants that hold in the
+unit's real use (entries against the shadow, epoch counts, byte ages, the
+reserved slot and the write channels) also run as assertions of the store
+FIFO's property checker in every simulation. Planted faults on copies
+(draining up to the tail instead of the confirmed boundary, and dropping the
+set of a superseded bit) fail the bounded check at depth 12, and the first
+one leaves the induction undecided, which fails the target.
 
 3.2 Full proofs
 ---------------
 
-``make formal-full`` runs outside CI and tries the full proofs of store
-ordering (which also covers that no unconfirmed store reaches AXI),
-forwarding and replay once-only. Each is tried first with the engine of its
-proof file (``abc pdr``) and then with k-induction (``smtbmc`` with yices,
-depth ``FORMAL_KIND_DEPTH``, 24 by default). A proof that neither engine
-decides within ``FORMAL_FULL_TIMEOUT`` is reported as not proved. This
-round did not run ``make formal-full``, so the three full proofs stand as not
-proved.
+``make formal-full`` runs outside CI and tries the full proof of replay
+once-only, first with the engine of its proof file (``abc pdr``) and then
+with k-induction (``smtbmc`` with yices, depth ``FORMAL_KIND_DEPTH``, 24 by
+default). A proof that neither engine decides within
+``FORMAL_FULL_TIMEOUT`` is reported as not proved. The last run, with a
+limit of 600 s, was undecided for both engines (PDR had reached frame 10),
+so replay once-only stands as proved only to depth 14. The bounded check
+reaches depth 15 in 213 s and depth 16 in 483 s, too long for CI. The
+induction failures call for invariants that relate the log's entries
+between the free and tail pointers to the program model, the lookahead
+slots and the pending read, which were not written.
 
 3.3 Simulation twins
 --------------------

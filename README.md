@@ -154,8 +154,8 @@ Verification figures (details in Biya-DCLS Verification Results):
 | Line and branch coverage of rtl/ | 100 % lines (1321/1321), 99.9 % branches (920/921), 39 points waived with reasons, against 90 % | `make coverage` |
 | Cover points of the test plan | 96 of 99 hit over 196 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
 | Stagger line exact delay, D = 1, 2, 3 | proved (unbounded) | `make formal` |
-| Store FIFO write order, no unconfirmed store on AXI | no counterexample to depth 20 (bounded) | `make formal` |
-| Store FIFO forwarding equals in-order memory | no counterexample to depth 18 (bounded) | `make formal` |
+| Store FIFO write order, no unconfirmed store on AXI, none lost or duplicated | proved (unbounded, 2-induction) | `make formal` |
+| Store FIFO forwarding equals in-order memory | proved (unbounded, 2-induction) | `make formal` |
 | Replay log consumed exactly once, differences recovered | no counterexample to depth 14 (bounded) | `make formal` |
 | Mutants (30 deliberate one-line test bugs) | 23 killed, 5 proved equivalent (M01, M06, M10, M11, M23), 2 waived (M19, M25) | `make mutants` |
 | Epoch protocol model | 10,066,543 states, no violation; 19 switched-off rules each give their counterexample | `make model` |
@@ -170,7 +170,7 @@ not detected. The list below gives each open item with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Full proofs of the store FIFO and the replay log | Only bounded depths are claimed (`make formal`). `make formal-full` was not run this round and earlier runs were undecided, so the full proofs count as not proved. |
+| Full proof of replay once-only | Proved only to depth 14 (`make formal`). The full proof was undecided after 600 s each for PDR and 24-induction (`make formal-full`), so it counts as not proved. The store FIFO's full proofs are done. |
 | Cover points out of reach | `replay_log_full`, `close_forced_devload_log` and `close_forced_store_wait` are waived in dv/coverage_waivers.txt, because the high-water marks of 48 store entries and 192 log entries close every non-empty epoch before a full FIFO or log can hold a request. |
 | Timing margin at the replay log's full flag | The worst endpoint of the whole block is `u_replay_log.full_q`, from the primary's commit address through the difference logic and the tail adder. It meets the clock (+39.5 ps by ideal clocks), but an unrelated change in the store FIFO moved it by about 190 ps, so its margin is not robust. |
 | Close checker and the log's occupancy | No port shows the cycle in which an epoch is confirmed, so the close checker counts the replay log's entries as a range. A log high-water close is accepted while the largest possible count has reached 192 entries and required once the smallest has. |

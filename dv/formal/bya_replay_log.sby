@@ -3,20 +3,17 @@
 # ============================================================================
 
 [tasks]
-replay prove pdr
-replay_bmc3 bmc
+replay prove
 reach cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 14
+prove: depth 3
 cover: mode cover
 cover: depth 30
 
 [engines]
-pdr: abc pdr
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -398,6 +398,330 @@ module bya_replay_log_fv
     end
   end
 
+
+  // ==========================================================================
+  // Strengthening invariants of the induction
+  // ==========================================================================
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  typedef logic [PTR_W:0] ptr_t;
+  typedef bya_replay_log_pkg::bya_log_entry_t entry_t;
+
+  ptr_t   log_tail;
+  ptr_t   log_commit;
+  ptr_t   log_free;
+  ptr_t   log_end;
+  ptr_t   log_fill;
+  ptr_t   stored_n;
+  ptr_t   consumed_n;
+  ptr_t   fetched_n;
+  logic   log_armed;
+  logic   pend_open;
+  logic   pend_valid;
+  ptr_t   pend_ptr;
+  entry_t pend_entry;
+  ptr_t   slots_n;
+
+  assign log_tail   = u_replay_log.tail_q;
+  assign log_commit = u_replay_log.commit_q;
+  assign log_free   = u_replay_log.free_q;
+  assign log_end    = u_replay_log.end_q;
+  assign log_fill   = u_replay_log.u_replay.fill_q;
+  assign log_armed  = u_replay_log.armed_q;
+  assign stored_n   = log_tail - log_free;
+  assign consumed_n = log_commit - log_free;
+  assign fetched_n  = log_fill - log_commit;
+  assign pend_valid = u_replay_log.u_record.pend_valid_q;
+  assign pend_open  = pend_valid && !u_replay_log.u_record.pend_done_q;
+  assign pend_ptr   = u_replay_log.u_record.pend_ptr_q;
+  assign pend_entry = u_replay_log.u_record.pend_entry_q;
+  assign slots_n    = ptr_t'(u_replay_log.u_replay.slot_q[0].valid)
+                    + ptr_t'(u_replay_log.u_replay.slot_q[1].valid)
+                    + ptr_t'(u_replay_log.u_replay.inflight_q && log_armed);
+
+  // Entry at a pointer, the pending read taken from its flops
+  function automatic entry_t entry_at(ptr_t ptr);
+    if (pend_valid && pend_ptr == ptr) return pend_entry;
+    return entry_t'(u_replay_log.u_ram.gen_flops.mem_q[ptr[PTR_W-1:0]][$bits(entry_t)-1:0]);
+  endfunction
+
+  function automatic logic entry_open(ptr_t ptr);
+    return pend_open && pend_ptr == ptr;
+  endfunction
+
+  // The core's state holds until the flush restores the index
+  logic core_live;
+
+  assign core_live = rb_q inside {RB_IDLE, RB_HALT, RB_FLUSH};
+
+  // A differing replay request clears the program's log marks a cycle before
+  // the unit discards its entries
+  logic discard_due;
+
+  assign discard_due = core_live && core_q == CORE_WAIT_LOG
+                     && req_differs_q && u_replay_log.u_replay.req_q.valid;
+
+  // Harness bookkeeping
+  always_comb begin
+    if (rst_ni) begin
+      assert (core_q <= CORE_COMMIT);
+      assert (rb_q <= RB_RELEASE);
+      assert (pri_idx_q <= IDX_W'(PROGRAM));
+      assert (confirmed_idx_q <= pri_idx_q);
+      assert (read_count_q != 2'd3);
+      assert (3'(visible_q) + 3'(reg_close_q.valid) == 3'(unconf_q));
+      assert (!reg_close_q.valid || reg_close_q.epoch == open_epoch_q - 1'b1);
+      assert (rb_q != RB_FLUSH || !reg_close_q.valid);
+      assert (!(rb_q inside {RB_RESTORE, RB_RELEASE}) || unconf_q == '0);
+      assert (diff_age_q <= 2'd2);
+      assert (!diff_due_q || diff_age_q <= 2'd1);
+      assert (!(diff_due_q && diff_age_q == 2'd1) || u_replay_log.diff_q);
+      assert (!u_replay_log.diff_q || diff_due_q);
+      assert (!(diff_age_q == 2'd2) || !diff_due_q);
+      for (int j = 0; j < 3; j++) begin
+        if (2'(j) < unconf_q) begin
+          assert (closed_end_q[j] <= pri_idx_q);
+          assert (closed_end_q[j] > confirmed_idx_q);
+          if (j > 0) assert (closed_end_q[j] > closed_end_q[j-1]);
+        end
+      end
+      for (int i = 1; i < PROGRAM; i++) begin
+        if (program_q[i].known) assert (program_q[i-1].known);
+      end
+      for (int i = 0; i < PROGRAM; i++) begin
+        if (program_q[i].logged) assert (program_q[i].known && program_q[i].devload);
+        if (IDX_W'(i) < pri_idx_q) assert (program_q[i].known);
+      end
+      if (!at_end && !program_q[pri_idx_q[IDX_W-2:0]].known) begin
+        for (int i = 0; i < PROGRAM; i++) assert (!program_q[i].known || IDX_W'(i) < pri_idx_q);
+      end
+    end
+  end
+
+  // Unit flags and pointers
+  always_comb begin
+    if (rst_ni) begin
+      assert (consumed_n <= stored_n);
+      assert (stored_n <= ptr_t'(DEPTH));
+      assert (u_replay_log.full_q == (stored_n == ptr_t'(DEPTH)));
+      assert (u_replay_log.high_water_q == (stored_n >= ptr_t'(3)));
+      assert (u_replay_log.irq_mask_q == (stored_n >= ptr_t'(DEPTH - 2)));
+      assert (!u_replay_log.u_record.irq_wr_valid_q);
+      assert (u_replay_log.u_record.pri_irq_q == '0);
+      assert (!u_replay_log.u_replay.wake_valid_q);
+      assert (u_replay_log.u_record.mcause_q == '0);
+      if (rb_q inside {RB_RESTORE, RB_RELEASE}) begin
+        assert (!log_mem_replay_q_o);
+        assert (log_commit == log_free);
+        assert (log_armed == (log_commit != log_tail));
+        assert (pri_idx_q == confirmed_idx_q);
+        assert (!u_replay_log.u_replay.req_q.valid);
+        assert (!log_mem_rsp_q_o.valid);
+      end else begin
+        assert (log_mem_replay_q_o == log_armed);
+      end
+      if (log_armed) begin
+        assert (log_end == log_tail);
+        assert (log_commit != log_tail);
+        assert (fetched_n <= log_tail - log_commit);
+        assert (fetched_n == slots_n);
+      end else begin
+        assert (!u_replay_log.u_replay.slot_q[0].valid);
+        assert (!u_replay_log.u_replay.slot_q[1].valid);
+        assert (!u_replay_log.u_replay.req_q.valid || rb_q == RB_IDLE);
+      end
+      assert (!u_replay_log.u_replay.slot_q[1].valid || u_replay_log.u_replay.slot_q[0].valid);
+      if (u_replay_log.u_replay.inflight_q) begin
+        assert (u_replay_log.u_replay.inflight_ptr_q == log_fill - 1'b1 || !log_armed);
+        assert (u_replay_log.u_ram.rdata_o
+                == u_replay_log.u_ram.gen_flops.mem_q[u_replay_log.u_replay.inflight_ptr_q[PTR_W-1:0]]
+                || !log_armed);
+      end
+      if (rb_q == RB_IDLE && log_armed && !log_halt_q) begin
+        assert (u_replay_log.u_replay.slot_q[0].valid);
+      end
+    end
+  end
+
+  // Lookahead slots hold the entries at commit and commit + 1
+  always_comb begin
+    if (rst_ni) begin
+      for (int k = 0; k < 2; k++) begin
+        if (u_replay_log.u_replay.slot_q[k].valid) begin
+          assert (u_replay_log.u_replay.slot_q[k].ptr == log_commit + ptr_t'(k));
+          assert (u_replay_log.u_replay.slot_q[k].entry.idx == entry_at(log_commit + ptr_t'(k)).idx);
+          assert (u_replay_log.u_replay.slot_q[k].entry.kind == bya_replay_log_pkg::KIND_DEVREAD);
+          assert (u_replay_log.u_replay.slot_q[k].entry.lines == '0);
+          assert (u_replay_log.u_replay.slot_q[k].entry.addr == entry_at(log_commit + ptr_t'(k)).addr);
+          assert (u_replay_log.u_replay.slot_q[k].entry.size == entry_at(log_commit + ptr_t'(k)).size);
+          assert (u_replay_log.u_replay.slot_q[k].idx_m1
+                  == u_replay_log.u_replay.slot_q[k].entry.idx - 1'b1);
+          assert (u_replay_log.u_replay.slot_q[k].pending == entry_open(log_commit + ptr_t'(k)));
+          if (!u_replay_log.u_replay.slot_q[k].pending) begin
+            assert (u_replay_log.u_replay.slot_q[k].entry.data
+                    == entry_at(log_commit + ptr_t'(k)).data);
+            assert (!u_replay_log.u_replay.slot_q[k].entry.err);
+          end
+        end
+      end
+      assert (!u_replay_log.u_replay.slot_q[1].answered);
+      if (!core_live) begin
+        assert (!u_replay_log.u_replay.slot_q[0].answered);
+      end else if (u_replay_log.u_replay.slot_q[0].answered) begin
+        assert (u_replay_log.u_replay.slot_q[0].valid);
+        assert (u_replay_log.u_replay.slot_q[0].entry.idx == 32'(pri_idx_q));
+        assert (core_q == CORE_COMMIT || (core_q == CORE_WAIT_LOG && log_mem_rsp_q_o.valid
+                                          && !log_mem_rsp_q_o.miss));
+      end else if (rb_q == RB_IDLE) begin
+        assert (core_q != CORE_COMMIT || !log_armed);
+        assert (!(core_q == CORE_WAIT_LOG && log_mem_rsp_q_o.valid && !log_mem_rsp_q_o.miss));
+      end
+    end
+  end
+
+  // Log against the program: device reads in rising index order from the
+  // confirmed point, each with its first run's request and data
+  always_comb begin
+    if (rst_ni) begin
+      for (int k = 0; k < DEPTH; k++) begin
+        automatic ptr_t   ptr;
+        automatic entry_t entry;
+        ptr   = log_free + ptr_t'(k);
+        entry = entry_at(ptr);
+        if (ptr_t'(k) < stored_n) begin
+          assert (entry.kind == bya_replay_log_pkg::KIND_DEVREAD);
+          assert (entry.lines == '0);
+          assert (entry.idx < 32'(PROGRAM));
+          assert (entry.idx >= 32'(confirmed_idx_q));
+          if (ptr_t'(k) < consumed_n) assert (entry.idx < 32'(pri_idx_q));
+          else assert (entry.idx >= 32'(pri_idx_q));
+          if (ptr_t'(k) < consumed_n || !discard_due) begin
+            assert (program_q[entry.idx[IDX_W-2:0]].logged);
+            assert (program_q[entry.idx[IDX_W-2:0]].addr == entry.addr);
+            assert (program_q[entry.idx[IDX_W-2:0]].size == entry.size);
+          end
+          assert (!entry.err);
+          if (!entry_open(ptr)) begin
+            assert (program_q[entry.idx[IDX_W-2:0]].done);
+            assert (program_q[entry.idx[IDX_W-2:0]].data == entry.data);
+          end
+          if (ptr_t'(k + 1) < stored_n) begin
+            assert (entry_at(ptr + 1'b1).idx > entry.idx);
+          end
+          for (int j = 0; j < 3; j++) begin
+            if (2'(j) < visible_q) begin
+              if (ptr_t'(k) < ptr_t'(u_replay_log.bound_q[open_epoch_q - unconf_q + 2'(j)] - log_free)) begin
+                assert (entry.idx < 32'(closed_end_q[j]));
+              end else begin
+                assert (entry.idx >= 32'(closed_end_q[j]));
+              end
+            end
+          end
+        end
+      end
+      for (int j = 0; j < 3; j++) begin
+        if (2'(j) < visible_q) begin
+          assert (ptr_t'(u_replay_log.bound_q[open_epoch_q - unconf_q + 2'(j)] - log_free) <= consumed_n);
+        end
+      end
+      for (int i = 0; i < PROGRAM; i++) begin
+        if (IDX_W'(i) >= confirmed_idx_q && (IDX_W'(i) < pri_idx_q || !discard_due)) begin
+          automatic logic has_entry;
+          has_entry = 1'b0;
+          for (int k = 0; k < DEPTH; k++) begin
+            if (ptr_t'(k) < stored_n && entry_at(log_free + ptr_t'(k)).idx == 32'(i)) has_entry = 1'b1;
+          end
+          assert (program_q[i].logged == has_entry);
+          if (((stored_n != '0 && 32'(i) < entry_at(log_tail - 1'b1).idx) || IDX_W'(i) < pri_idx_q)
+              && program_q[i].devload) begin
+            assert (program_q[i].logged);
+          end
+        end
+      end
+      if (pend_valid) assert (ptr_t'(pend_ptr - log_free) < stored_n);
+      if (pend_open) assert (ptr_t'(pend_ptr - log_free) >= consumed_n);
+    end
+  end
+
+  // Reads on the bus against the pending read and the discarded ones
+  logic [31:0] orphan_count;
+
+  assign orphan_count = 32'(u_replay_log.u_record.orphan_q);
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'(read_count_q) == orphan_count + 32'(pend_open));
+      if (pend_open) begin
+        assert (read_idx_q[read_count_q - 2'd1] == IDX_W'(pend_entry.idx));
+        assert (!program_q[pend_entry.idx[IDX_W-2:0]].done);
+      end
+      if (pend_valid) assert (pend_ptr == log_tail - 1'b1 || log_armed);
+      // a discarded read is of an instruction no longer logged, or of one
+      // read again behind it
+      if (orphan_count != '0) begin
+        assert (!program_q[read_idx_q[0][IDX_W-2:0]].logged
+                || (read_count_q == 2'd2 && read_idx_q[1] == read_idx_q[0]));
+        assert (read_idx_q[0] < IDX_W'(PROGRAM));
+      end
+      if (orphan_count == 32'd2) begin
+        assert (!program_q[read_idx_q[1][IDX_W-2:0]].logged);
+        assert (read_idx_q[1] < IDX_W'(PROGRAM));
+      end
+    end
+  end
+
+  // Core state against the log, until the flush restores the index
+  always_comb begin
+    if (rst_ni && core_live) begin
+      if (core_q == CORE_WAIT_DATA) begin
+        assert (pend_valid && pend_entry.idx == 32'(pri_idx_q));
+        assert (current.logged);
+        assert (!log_armed);
+        assert (ptr_t'(log_tail - log_commit) == ptr_t'(1));
+        if (!pend_open) assert (read_count_q == '0 || orphan_count == 32'(read_count_q));
+      end
+      if (core_q == CORE_WAIT_LOG) begin
+        assert (current.known && current.devload);
+        assert (req_differs_q == !current.logged);
+        assert (u_replay_log.u_replay.req_q.valid || log_mem_rsp_q_o.valid);
+        assert (!(u_replay_log.u_replay.req_q.valid && log_mem_rsp_q_o.valid));
+        if (u_replay_log.u_replay.req_q.valid) begin
+          assert (u_replay_log.u_replay.req_q.idx == 32'(pri_idx_q));
+          assert (u_replay_log.u_replay.req_q.addr == current.addr);
+          assert (u_replay_log.u_replay.req_q.size == current.size);
+          assert (!diff_due_q || req_differs_q);
+        end
+        if (current.logged) assert (log_armed);
+        if (u_replay_log.u_replay.req_q.valid && (current.logged || discard_due)) begin
+          assert (log_armed);
+          assert (u_replay_log.u_replay.slot_q[0].valid);
+          assert (u_replay_log.u_replay.slot_q[0].entry.idx == 32'(pri_idx_q));
+        end
+        if (discard_due) begin
+          assert (rb_q inside {RB_IDLE, RB_HALT});
+          assert (u_replay_log.u_replay.slot_q[0].entry.addr != current.addr
+                  || u_replay_log.u_replay.slot_q[0].entry.size != current.size);
+        end
+      end else begin
+        assert (!u_replay_log.u_replay.req_q.valid);
+      end
+      if (core_q == CORE_COMMIT) begin
+        assert (current.logged && current.done && current.known && current.devload);
+        if (!log_armed) assert (ptr_t'(log_tail - log_commit) == ptr_t'(1));
+      end
+      if (core_q == CORE_NEXT && !log_armed) assert (log_tail == log_commit);
+      if (log_armed) assert (entry_at(log_commit).idx >= 32'(pri_idx_q));
+      if (rb_q == RB_IDLE && core_q == CORE_NEXT && !at_end && current.known
+          && current.devload) begin
+        assert (current.logged == log_armed);
+      end
+      if (!at_end && !current.known) assert (!(log_armed && rb_q == RB_IDLE));
+      assert (wait_q == '0);
+      assert (!u_replay_log.u_replay.fresh_q || !u_replay_log.u_replay.slot_q[0].valid
+              || u_replay_log.u_replay.slot_q[0].entry.idx >= 32'(pri_idx_q));
+    end
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================

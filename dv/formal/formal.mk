@@ -19,13 +19,12 @@ FORMAL_TASKS := \
   bya_store_fifo:order \
   bya_store_fifo:fwd \
   bya_store_fifo:reach \
-  bya_replay_log:replay_bmc3 \
+  bya_replay_log:replay \
   bya_replay_log:reach
 
 # Full proofs still undecided within the CI time limit. formal-full tries
 # each one with the engine of its file and with k-induction.
-FORMAL_FULL_TASKS := \
-  bya_replay_log:replay
+FORMAL_FULL_TASKS :=
 
 .PHONY: formal formal-full
 

@@ -504,7 +504,8 @@ module bya_replay_log_fv
       assert (consumed_n <= stored_n);
       assert (stored_n <= ptr_t'(DEPTH));
       assert (u_replay_log.full_q == (stored_n == ptr_t'(DEPTH)));
-      assert (u_replay_log.high_water_q == (stored_n >= ptr_t'(3)));
+      assert (u_replay_log.high_water_q
+              == (stored_n >= ptr_t'(REPLAY_HIGH_WATER * DEPTH / REPLAY_DEPTH)));
       assert (u_replay_log.irq_mask_q == (stored_n >= ptr_t'(DEPTH - 2)));
       assert (!u_replay_log.u_record.irq_wr_valid_q);
       assert (u_replay_log.u_record.pri_irq_q == '0);

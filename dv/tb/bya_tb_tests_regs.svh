@@ -945,6 +945,8 @@
 
   devload_t      devloads[$];
   checker_load_t checker_loads[$];
+  checker_load_t write_responses[$];
+  logic [31:0]   write_addresses[$];
   int unsigned   address_uses[logic [31:0]];
   longint        address_last_use[logic [31:0]];
   longint        halt_start[$];
@@ -971,6 +973,10 @@
       end
       if (chk_data_req.valid && chk_core_in.data_ready && !chk_core_in.halt && !chk_data_req.write) begin
         checker_loads.push_back('{chk_data_req.addr, longint'(cycle)});
+      end
+      if (axi_awvalid && axi_awready) write_addresses.push_back(axi_awaddr);
+      if (axi_bvalid && axi_bready && write_addresses.size() != 0) begin
+        write_responses.push_back('{write_addresses.pop_front(), longint'(cycle)});
       end
       if (is_open && axi_arvalid && axi_arready && !axi_arprot[2]) begin
         open.issue = longint'(cycle);
@@ -1056,6 +1062,7 @@
     int          k;
     longint      halted;
     longint      released_at;
+    longint      ready_at;
     bit          seen;
     counts      = '{0, 0, 0};
     held_judged = '{0, 0, 0};
@@ -1106,9 +1113,18 @@
       $display("tb: read of 0x%08x requested %0d, held for apply %0d (halt %0d to %0d, load after %0d), issued %0d",
                devloads[i].addr, devloads[i].request, k, halted, released_at, apply_pending_seen[k],
                devloads[i].issue);
-      if (devloads[i].issue > released_at + 2) begin
-        tb_error($sformatf("held read of 0x%08x issued at %0d, the primary was released at %0d after apply %0d",
-                           devloads[i].addr, devloads[i].issue, released_at, k));
+      // A new device-class request also waits for the B response of every
+      // older device-class store, which the apply does not wait for
+      ready_at = released_at;
+      foreach (write_responses[j]) begin
+        if (write_responses[j].cycle < devloads[i].issue && write_responses[j].cycle > ready_at &&
+            cfg_device(cfg, write_responses[j].addr)) begin
+          ready_at = write_responses[j].cycle;
+        end
+      end
+      if (devloads[i].issue > ready_at + 2) begin
+        tb_error($sformatf("held read of 0x%08x issued at %0d, the primary was released at %0d after apply %0d and the last device-class write answered at %0d",
+                           devloads[i].addr, devloads[i].issue, released_at, k, ready_at));
       end
       if (cfg_device(cfg, devloads[i].addr) && !spec_read(cfg, devloads[i].addr)) begin
         seen = 1'b0;

@@ -138,35 +138,95 @@ module bya_replay_log
   );
 
   // ==========================================================================
-  // Pointers and levels
+  // Pointers and levels, worked out ahead
   // ==========================================================================
-  logic consume_normal;
-  ptr_t tail_d;
-  ptr_t commit_d;
-  ptr_t free_d;
-  ptr_t count_d;
-  logic armed_d;
+  // Every tail, level and end compare that the cycle can end at is computed from
+  // registered pointers. The beat's difference, the drop, the confirmation and the
+  // new entries settle late in the cycle, so they only pick one of them. These
+  // values are kept, because synthesis would otherwise share the adders behind
+  // the choice and put the late signals back in front of them.
+  localparam int FREES = 3;
+  localparam int ADDS = 3;
+
+  localparam int FREED_KEPT = 0;
+  localparam int FREED_BOUND = 1;
+  localparam int FREED_DROP = 2;
+
+  typedef struct packed {
+    logic empty;
+    logic high_water;
+    logic irq_mask;
+    logic full;
+  } level_t;
+
+  function automatic level_t level_of(ptr_t count);
+    level_of.empty      = count == '0;
+    level_of.high_water = count >= ptr_t'(HIGH_WATER);
+    level_of.irq_mask   = count >= ptr_t'(IRQ_MASK_LEVEL);
+    level_of.full       = count == ptr_t'(DEPTH);
+  endfunction
+
+  logic         consume_normal;
+  logic   [1:0] added;
+  ptr_t         free_ahead      [     FREES];
+  (* keep *)ptr_t         tail_ahead      [      ADDS];
+  (* keep *)ptr_t         commit_ahead    [      ADDS];
+  (* keep *)level_t       level_tail      [     FREES] [ADDS];
+  (* keep *)level_t       level_commit    [FREED_DROP] [ADDS];
+  (* keep *)logic         commit_end_ahead[      ADDS];
+  (* keep *)logic         tail_end_ahead;
+  ptr_t         tail_d;
+  ptr_t         commit_d;
+  ptr_t         free_d;
+  level_t       level_base      [         2];
+  level_t       level_d;
+  logic         commit_end;
+  logic         armed_d;
+
+  assign free_ahead = '{free_q, bound_q[sig_log_confirm_q_i.epoch], commit_q + 1'b1};
+
+  always_comb begin
+    for (int add = 0; add < ADDS; add++) begin
+      tail_ahead[add]   = tail_q + ptr_t'(add);
+      commit_ahead[add] = commit_q + ptr_t'(add);
+      for (int free = 0; free < FREES; free++) begin
+        level_tail[free][add] = level_of(tail_ahead[add] - free_ahead[free]);
+      end
+      for (int free = 0; free < FREED_DROP; free++) begin
+        level_commit[free][add] = level_of(commit_ahead[add] - free_ahead[free]);
+      end
+    end
+  end
 
   // Outside replay the only unconsumed entry is the device read of the next instruction
   assign consume_normal = ~armed_q & beat_last & (commit_q != tail_q);
 
-  assign tail_d = tail_base + ptr_t'(rec_irq) + ptr_t'(alloc);
+  assign added = 2'(rec_irq) + 2'(alloc);
+  assign tail_d = diff ? commit_ahead[added] : tail_ahead[added];
 
   always_comb begin
     if (drop_old) begin
-      free_d = commit_q + 1'b1;
+      free_d        = free_ahead[FREED_DROP];
+      level_base[0] = level_tail[FREED_DROP][added];
+      level_base[1] = level_of(ptr_t'(added) - 1'b1);
     end else if (confirm) begin
-      free_d = bound_q[sig_log_confirm_q_i.epoch];
+      free_d        = free_ahead[FREED_BOUND];
+      level_base[0] = level_tail[FREED_BOUND][added];
+      level_base[1] = level_commit[FREED_BOUND][added];
     end else begin
-      free_d = free_q;
+      free_d        = free_ahead[FREED_KEPT];
+      level_base[0] = level_tail[FREED_KEPT][added];
+      level_base[1] = level_commit[FREED_KEPT][added];
     end
   end
+
+  assign level_d = diff ? level_base[1] : level_base[0];
 
   always_comb begin
     if (flush) begin
       commit_d = free_d;
     end else if (rec_irq) begin
-      commit_d = tail_base + 1'b1;
+      commit_d = diff ? commit_ahead[1] : tail_ahead[1];
     end else if (armed_q) begin
       commit_d = commit_q + ptr_t'(consume_replay) + ptr_t'(drop_old);
     end else begin
@@ -174,8 +234,29 @@ module bya_replay_log
     end
   end
 
-  assign count_d = tail_d - free_d;
-  assign armed_d = flush ? free_d != tail_d : armed_q & ~diff & (commit_d != end_q);
+  // Only an armed log without a difference stays armed, so the commit pointer is
+  // compared here for that case alone
+  always_comb begin
+    for (int add = 0; add < ADDS; add++) begin
+      commit_end_ahead[add] = commit_q + ptr_t'(add) == end_q;
+    end
+  end
+
+  assign tail_end_ahead = tail_q + 1'b1 == end_q;
+
+  always_comb begin
+    if (rec_irq) begin
+      commit_end = tail_end_ahead;
+    end else if (consume_replay && drop_old) begin
+      commit_end = commit_end_ahead[2];
+    end else if (consume_replay || drop_old) begin
+      commit_end = commit_end_ahead[1];
+    end else begin
+      commit_end = commit_end_ahead[0];
+    end
+  end
+
+  assign armed_d = flush ? ~level_d.empty : armed_q & ~diff & ~commit_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,9 +276,9 @@ module bya_replay_log
       commit_q     <= commit_d;
       free_q       <= free_d;
       armed_q      <= armed_d;
-      high_water_q <= count_d >= ptr_t'(HIGH_WATER);
-      full_q       <= count_d == ptr_t'(DEPTH);
-      irq_mask_q   <= count_d >= ptr_t'(IRQ_MASK_LEVEL);
+      high_water_q <= level_d.high_water;
+      full_q       <= level_d.full;
+      irq_mask_q   <= level_d.irq_mask;
       diff_q       <= diff;
       if (flush) begin
         end_q <= tail_d;

@@ -191,23 +191,34 @@ module bya_replay_log_replay
   // A read that lands after the replay ended is dropped
   slot_t          land;
   bya_log_entry_t ram_entry;
-  slot_t          slot_d    [2];
+  logic           land_pend;
+  (* keep *)bya_instr_idx_t ram_idx_m1;
+  (* keep *)bya_instr_idx_t pend_idx_m1;
+  slot_t          slot_d      [2];
   logic           advance;
   logic           settled;
 
   assign ram_entry = bya_log_entry_t'(ram_rdata_i[LOG_ENTRY_W-1:0]);
-  assign advance   = hit | drop;
+  assign land_pend = pend_valid_q_i & (pend_ptr_q_i == inflight_ptr_q);
+  assign advance = hit | drop;
+
+  // The index is decremented on both sources before the choice, so that the
+  // pointer compare and the borrow chain are not in series. The decrements are
+  // kept, because synthesis would otherwise move one decrement behind the choice.
+  assign ram_idx_m1 = ram_entry.idx - 1'b1;
+  assign pend_idx_m1 = pend_entry_q_i.idx - 1'b1;
 
   always_comb begin
-    land       = '0;
-    land.valid = inflight_q & armed_q_i;
-    land.ptr   = inflight_ptr_q;
-    land.entry = ram_entry;
-    if (pend_valid_q_i && pend_ptr_q_i == inflight_ptr_q) begin
+    land        = '0;
+    land.valid  = inflight_q & armed_q_i;
+    land.ptr    = inflight_ptr_q;
+    land.entry  = ram_entry;
+    land.idx_m1 = ram_idx_m1;
+    if (land_pend) begin
       land.entry   = pend_entry_q_i;
       land.pending = ~pend_done_q_i;
+      land.idx_m1  = pend_idx_m1;
     end
-    land.idx_m1 = land.entry.idx - 1'b1;
   end
 
   always_comb begin

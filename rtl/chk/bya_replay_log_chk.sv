@@ -22,6 +22,7 @@ module bya_replay_log_chk
     input bya_rollback_t                     rcv_log_ctl_q_i,
     input logic               [   IRQ_W-1:0] log_stg_irq_d_o,
     input logic                              log_sync_irq_halt_d_o,
+    input logic                              log_sync_high_water_q_o,
     input logic                              log_mem_full_q_o,
     input logic                              log_mem_replay_q_o,
     input bya_replay_rsp_t                   log_mem_rsp_q_o,
@@ -33,6 +34,7 @@ module bya_replay_log_chk
     input logic               [     PTR_W:0] free_d,
     input logic               [     PTR_W:0] end_q,
     input logic                              armed_q,
+    input logic                              irq_mask_q,
     input logic                              pend_valid_q,
     input logic                              pend_done_q,
     input logic                              wr_pend,
@@ -50,6 +52,9 @@ module bya_replay_log_chk
     input logic               [     PTR_W:0] slot0_ptr_q,
     input logic               [   IRQ_W-1:0] replay_lines
 );
+
+  localparam int unsigned HIGH_WATER = REPLAY_HIGH_WATER * DEPTH / REPLAY_DEPTH;
+  localparam int unsigned IRQ_MASK_LEVEL = DEPTH - 2;
 
   typedef logic [PTR_W:0] ptr_t;
 
@@ -92,6 +97,14 @@ module bya_replay_log_chk
   a_full_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     past_valid_q |-> log_mem_full_q_o == (used == ptr_t'(DEPTH)));
+
+  a_high_water_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q |-> log_sync_high_water_q_o == (used >= ptr_t'(HIGH_WATER)));
+
+  a_irq_mask_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q |-> irq_mask_q == (used >= ptr_t'(IRQ_MASK_LEVEL)));
 
   a_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rec_blocked);
@@ -252,6 +265,7 @@ bind bya_replay_log bya_replay_log_chk #(
     .rcv_log_ctl_q_i          (rcv_log_ctl_q_i),
     .log_stg_irq_d_o          (log_stg_irq_d_o),
     .log_sync_irq_halt_d_o    (log_sync_irq_halt_d_o),
+    .log_sync_high_water_q_o  (log_sync_high_water_q_o),
     .log_mem_full_q_o         (log_mem_full_q_o),
     .log_mem_replay_q_o       (log_mem_replay_q_o),
     .log_mem_rsp_q_o          (log_mem_rsp_q_o),
@@ -263,6 +277,7 @@ bind bya_replay_log bya_replay_log_chk #(
     .free_d                   (free_d),
     .end_q                    (end_q),
     .armed_q                  (armed_q),
+    .irq_mask_q               (irq_mask_q),
     .pend_valid_q             (pend_valid_q),
     .pend_done_q              (pend_done_q),
     .wr_pend                  (u_record.wr_pend),

@@ -34,11 +34,12 @@ SYNTH_MODELS    ?= rtl/macro/bya_macro.f
 SYNTH_BLACKBOX  ?=
 
 # Worst path into each group of registers, or from one group to another
-# (FROM>TO): the two stages of the forwarding lookup, and the path from the
-# signature to the replay log that was closest to the clock before the log
-# was split
+# (FROM>TO): the two stages of the forwarding lookup, the replay log's full
+# flag from anywhere, and the path from the signature to that flag that was
+# closest to the clock before the log was split
 SYNTH_FOCUS     ?= u_store_fifo.u_fwd.hit_s1_q* \
                    u_store_fifo.u_fwd.hit_s1_q*>u_store_fifo.u_fwd.fwd_*_q_o* \
+                   u_replay_log.full_q* \
                    u_signature.chk_beat_q\[180\]*>u_replay_log.full_q*
 
 SYNTH_ARGS       = -top $(SYNTH_TOP) -f $(RTL_F) -sdc $(SYNTH_SDC) -out $(SYNTH_DIR) \

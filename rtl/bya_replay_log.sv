@@ -178,7 +178,8 @@ module bya_replay_log
   ptr_t         tail_d;
   ptr_t         commit_d;
   ptr_t         free_d;
-  level_t       level_base      [         2];
+  level_t       level_freed     [         2] [ADDS];
+  level_t       level_based     [      ADDS];
   level_t       level_d;
   logic         commit_end;
   logic         armed_d;
@@ -204,23 +205,26 @@ module bya_replay_log
   assign added = 2'(rec_irq) + 2'(alloc);
   assign tail_d = diff ? commit_ahead[added] : tail_ahead[added];
 
+  // The new entries settle last, so they make the last choice
   always_comb begin
-    if (drop_old) begin
-      free_d        = free_ahead[FREED_DROP];
-      level_base[0] = level_tail[FREED_DROP][added];
-      level_base[1] = level_of(ptr_t'(added) - 1'b1);
-    end else if (confirm) begin
-      free_d        = free_ahead[FREED_BOUND];
-      level_base[0] = level_tail[FREED_BOUND][added];
-      level_base[1] = level_commit[FREED_BOUND][added];
-    end else begin
-      free_d        = free_ahead[FREED_KEPT];
-      level_base[0] = level_tail[FREED_KEPT][added];
-      level_base[1] = level_commit[FREED_KEPT][added];
+    for (int add = 0; add < ADDS; add++) begin
+      if (drop_old) begin
+        level_freed[0][add] = level_tail[FREED_DROP][add];
+        level_freed[1][add] = level_of(ptr_t'(add) - 1'b1);
+      end else if (confirm) begin
+        level_freed[0][add] = level_tail[FREED_BOUND][add];
+        level_freed[1][add] = level_commit[FREED_BOUND][add];
+      end else begin
+        level_freed[0][add] = level_tail[FREED_KEPT][add];
+        level_freed[1][add] = level_commit[FREED_KEPT][add];
+      end
+      level_based[add] = diff ? level_freed[1][add] : level_freed[0][add];
     end
   end
 
-  assign level_d = diff ? level_base[1] : level_base[0];
+  assign level_d = level_based[added];
+  assign free_d = drop_old ? free_ahead[FREED_DROP] :
+      confirm ? free_ahead[FREED_BOUND] : free_ahead[FREED_KEPT];
 
   always_comb begin
     if (flush) begin

@@ -102,6 +102,7 @@ module bya_replay_log
   logic           [PTR_W-1:0] wr_addr;
   bya_log_entry_t             wr_entry;
   ptr_t                       tail_base;
+  ptr_t                       alloc_ptr;
   logic                       live;
   logic                       room;
 
@@ -123,6 +124,7 @@ module bya_replay_log
       .room_i        (room),
       .irq_seen_i    (log_stg_irq_d_o),
       .tail_i        (tail_base),
+      .alloc_ptr_i   (alloc_ptr),
       .discard_i     (diff),
       .alloc_i       (mem_log_alloc_d_i),
       .done_i        (mem_log_done_d_i),
@@ -166,23 +168,25 @@ module bya_replay_log
     level_of.full       = count == ptr_t'(DEPTH);
   endfunction
 
-  logic         consume_normal;
-  logic   [1:0] added;
-  ptr_t         free_ahead      [     FREES];
-  (* keep *)ptr_t         tail_ahead      [      ADDS];
-  (* keep *)ptr_t         commit_ahead    [      ADDS];
-  (* keep *)level_t       level_tail      [     FREES] [ADDS];
-  (* keep *)level_t       level_commit    [FREED_DROP] [ADDS];
-  (* keep *)logic         commit_end_ahead[      ADDS];
-  (* keep *)logic         tail_end_ahead;
-  ptr_t         tail_d;
-  ptr_t         commit_d;
-  ptr_t         free_d;
-  level_t       level_freed     [         2] [ADDS];
-  level_t       level_based     [      ADDS];
-  level_t       level_d;
-  logic         commit_end;
-  logic         armed_d;
+  logic   consume_normal;
+  ptr_t   free_ahead      [     FREES];
+  (* keep *)ptr_t   tail_ahead      [      ADDS];
+  (* keep *)ptr_t   commit_ahead    [      ADDS];
+  (* keep *)level_t level_tail      [     FREES] [ADDS];
+  (* keep *)level_t level_commit    [FREED_DROP] [ADDS];
+  (* keep *)logic   commit_end_ahead[      ADDS];
+  (* keep *)logic   tail_end_ahead;
+  ptr_t   tail_d;
+  ptr_t   commit_d;
+  ptr_t   free_d;
+  level_t level_freed     [         2] [ADDS];
+  level_t level_based     [      ADDS];
+  ptr_t   tail_based      [      ADDS];
+  level_t level_rec       [         2];
+  ptr_t   tail_rec        [         2];
+  level_t level_d;
+  logic   commit_end;
+  logic   armed_d;
 
   assign free_ahead = '{free_q, bound_q[sig_log_confirm_q_i.epoch], commit_q + 1'b1};
 
@@ -202,10 +206,6 @@ module bya_replay_log
   // Outside replay the only unconsumed entry is the device read of the next instruction
   assign consume_normal = ~armed_q & beat_last & (commit_q != tail_q);
 
-  assign added = 2'(rec_irq) + 2'(alloc);
-  assign tail_d = diff ? commit_ahead[added] : tail_ahead[added];
-
-  // The new entries settle last, so they make the last choice
   always_comb begin
     for (int add = 0; add < ADDS; add++) begin
       if (drop_old) begin
@@ -219,10 +219,23 @@ module bya_replay_log
         level_freed[1][add] = level_commit[FREED_KEPT][add];
       end
       level_based[add] = diff ? level_freed[1][add] : level_freed[0][add];
+      tail_based[add]  = diff ? commit_ahead[add] : tail_ahead[add];
     end
   end
 
-  assign level_d = level_based[added];
+  // The new entries settle last, the allocation after the recorded interrupt,
+  // so they make the last two choices
+  always_comb begin
+    for (int allocated = 0; allocated < 2; allocated++) begin
+      level_rec[allocated] = rec_irq ? level_based[allocated+1] : level_based[allocated];
+      tail_rec[allocated]  = rec_irq ? tail_based[allocated+1] : tail_based[allocated];
+    end
+  end
+
+  assign level_d = alloc ? level_rec[1] : level_rec[0];
+  assign tail_d = alloc ? tail_rec[1] : tail_rec[0];
+  assign alloc_ptr = tail_rec[0];
+
   assign free_d = drop_old ? free_ahead[FREED_DROP] :
       confirm ? free_ahead[FREED_BOUND] : free_ahead[FREED_KEPT];
 
@@ -230,7 +243,7 @@ module bya_replay_log
     if (flush) begin
       commit_d = free_d;
     end else if (rec_irq) begin
-      commit_d = diff ? commit_ahead[1] : tail_ahead[1];
+      commit_d = tail_based[1];
     end else if (armed_q) begin
       commit_d = commit_q + ptr_t'(consume_replay) + ptr_t'(drop_old);
     end else begin

@@ -17,6 +17,7 @@ module bya_replay_log_record
     input  logic                           room_i,
     input  logic               [IRQ_W-1:0] irq_seen_i,
     input  logic               [  PTR_W:0] tail_i,
+    input  logic               [  PTR_W:0] alloc_ptr_i,
     input  logic                           discard_i,
     input  bya_devread_alloc_t             alloc_i,
     input  bya_devread_done_t              done_i,
@@ -163,7 +164,7 @@ module bya_replay_log_record
 
   always_ff @(posedge clk_i) begin
     if (alloc_i.valid) begin
-      pend_ptr_q <= tail_i + ptr_t'(rec_o);
+      pend_ptr_q <= alloc_ptr_i;
       pend_entry_q <= '{
           kind: KIND_DEVREAD,
           lines: '0,

@@ -58,6 +58,6 @@ endif
 # ----------------------------------------------------------------------------
 # Units laid out
 # ----------------------------------------------------------------------------
-# The whole block is about 113,000 cells, so each unit is laid out as its own
+# The whole block is about 112,000 cells, so each unit is laid out as its own
 # top with the same settings and constraints, largest first.
 PNR_UNITS = state_ckpt store_fifo signature stagger recovery replay_log sync_ctrl

@@ -141,9 +141,10 @@ Sign-off figures (details in Biya-DCLS Synthesis and Layout, section 4):
 
 | Check | Result | Make target |
 |---|---|---|
-| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 109,257 cells, 25,993 registers, 17,866.2 um2; worst slack +100 ps by the layout estimate, +39.5 ps by ideal clocks | `make synth` |
-| Forwarding lookup, stage 1 / stage 2, ideal clocks | +480.8 ps / +1,222.5 ps | `make synth` |
-| Layout of the seven units at the WC and BC corners | every net routed, 0 router DRC violations, worst setup +250.76 ps (WC), worst hold +6.29 ps (BC) | `make pnr` |
+| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 111,532 cells, 26,396 registers, 18,385.7 um2; worst slack +80 ps by the layout estimate, +56.2 ps by ideal clocks | `make synth` |
+| Forwarding lookup, stage 1 / stage 2, ideal clocks | +333.6 ps / +1,241.5 ps | `make synth` |
+| Replay log full flag, ideal clocks | +257.5 ps | `make synth` |
+| Layout of the seven units at the WC and BC corners | every net routed, 0 router DRC violations, worst setup +211.94 ps (WC), worst hold +7.78 ps (BC) | `make pnr` |
 | Routed netlists against their RTL | all seven equivalent | `make equiv` |
 | Synthesized netlist of the whole block | rb_devread_late passes; every control output known after reset from X | `make gls` |
 
@@ -172,7 +173,6 @@ not detected. The list below gives each open item with its reason.
 |---|---|
 | Full proof of replay once-only | Proved only to depth 14 (`make formal`). The full proof was undecided after 600 s each for PDR and 24-induction (`make formal-full`), so it counts as not proved. The store FIFO's full proofs are done. |
 | Cover points out of reach | `replay_log_full`, `close_forced_devload_log` and `close_forced_store_wait` are waived in dv/coverage_waivers.txt, because the high-water marks of 48 store entries and 192 log entries close every non-empty epoch before a full FIFO or log can hold a request. |
-| Timing margin at the replay log's full flag | The worst endpoint of the whole block is `u_replay_log.full_q`, from the primary's commit address through the difference logic and the tail adder. It meets the clock (+39.5 ps by ideal clocks), but an unrelated change in the store FIFO moved it by about 190 ps, so its margin is not robust. |
 | Close checker and the log's occupancy | No port shows the cycle in which an epoch is confirmed, so the close checker counts the replay log's entries as a range. A log high-water close is accepted while the largest possible count has reached 192 entries and required once the smallest has. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
 | Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |

@@ -5,7 +5,8 @@
 module bya_replay_log_prop_chk
   import bya_pkg::*;
 #(
-    parameter int unsigned DEPTH = REPLAY_DEPTH
+    parameter int unsigned DEPTH = REPLAY_DEPTH,
+    parameter int unsigned PTR_W = $clog2(DEPTH)
 ) (
     // The checker reads only some fields of the port structs
     /* verilator lint_off UNUSEDSIGNAL */
@@ -14,8 +15,23 @@ module bya_replay_log_prop_chk
     input bya_devread_alloc_t mem_log_alloc_d_i,
     input bya_devread_done_t  mem_log_done_d_i,
     input bya_devread_alloc_t mem_log_replay_req_d_i,
-    input bya_replay_rsp_t    log_mem_rsp_q_o
+    input bya_replay_rsp_t    log_mem_rsp_q_o,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // pointers and flags of the log
+    input logic [PTR_W:0] tail_q_i,
+    input logic [PTR_W:0] commit_q_i,
+    input logic [PTR_W:0] free_q_i,
+    input logic [PTR_W:0] end_q_i,
+    input logic [PTR_W:0] fill_q_i,
+    input logic           armed_q_i,
+    input logic           active_q_i,
+    input logic           full_q_i,
+    input logic           high_water_q_i,
+    input logic           irq_mask_q_i,
+    input logic           pend_valid_q_i,
+    input logic           pend_done_q_i,
+    input logic [PTR_W:0] pend_ptr_q_i
 );
 
   localparam int unsigned RING = 2 * DEPTH;
@@ -127,6 +143,45 @@ module bya_replay_log_prop_chk
                    log_mem_rsp_q_o.valid && !log_mem_rsp_q_o.miss && request_q
                    |-> match.addr == request_info_q.addr && match.size == request_info_q.size);
 
+  // ==========================================================================
+  // Invariants of the unbounded proof
+  // ==========================================================================
+  localparam int unsigned HIGH_WATER = REPLAY_HIGH_WATER * DEPTH / REPLAY_DEPTH;
+
+  typedef logic [PTR_W:0] ptr_t;
+
+  ptr_t stored_n;
+  ptr_t consumed_n;
+
+  assign stored_n   = tail_q_i - free_q_i;
+  assign consumed_n = commit_q_i - free_q_i;
+
+  a_pointer_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   consumed_n <= stored_n && stored_n <= ptr_t'(DEPTH));
+
+  a_level_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   full_q_i == (stored_n == ptr_t'(DEPTH))
+                   && high_water_q_i == (stored_n >= ptr_t'(HIGH_WATER))
+                   && irq_mask_q_i == (stored_n >= ptr_t'(DEPTH - 2)));
+
+  a_replay_within_log :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   armed_q_i |-> end_q_i == tail_q_i && commit_q_i != tail_q_i
+                                 && ptr_t'(fill_q_i - commit_q_i) <= ptr_t'(end_q_i - commit_q_i));
+
+  a_active_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_q_i |-> armed_q_i);
+
+  a_pending_read_logged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pend_valid_q_i |-> ptr_t'(pend_ptr_q_i - free_q_i) < stored_n);
+
+  a_pending_read_unconsumed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pend_valid_q_i && !pend_done_q_i |-> ptr_t'(pend_ptr_q_i - free_q_i) >= consumed_n);
+
 endmodule
 
 bind bya_replay_log bya_replay_log_prop_chk #(
@@ -137,5 +192,18 @@ bind bya_replay_log bya_replay_log_prop_chk #(
     .mem_log_alloc_d_i     (mem_log_alloc_d_i),
     .mem_log_done_d_i      (mem_log_done_d_i),
     .mem_log_replay_req_d_i(mem_log_replay_req_d_i),
-    .log_mem_rsp_q_o       (log_mem_rsp_q_o)
+    .log_mem_rsp_q_o       (log_mem_rsp_q_o),
+    .tail_q_i              (tail_q),
+    .commit_q_i            (commit_q),
+    .free_q_i              (free_q),
+    .end_q_i               (end_q),
+    .fill_q_i              (u_replay.fill_q),
+    .armed_q_i             (armed_q),
+    .active_q_i            (active_q),
+    .full_q_i              (full_q),
+    .high_water_q_i        (high_water_q),
+    .irq_mask_q_i          (irq_mask_q),
+    .pend_valid_q_i        (pend_valid_q),
+    .pend_done_q_i         (pend_done_q),
+    .pend_ptr_q_i          (pend_ptr_q)
 );

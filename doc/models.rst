@@ -452,30 +452,30 @@ replayed answer, and read data that arrives during the restore.
 5.4 Results
 -----------
 
-The following table lists each proof as run by ``make formal``, on a machine
-that was running other proofs at the same time. The full
-proofs of the store FIFO and the replay log are in ``make formal-full``.
-They were run by hand with the same proof files, were stopped after 3000 to
-3600 s without a result, and therefore count as failed. Until one of them
-is decided, those units have bounded proofs only.
+The following table lists each proof of the last run of ``make formal``
+(``FORMAL_JOBS=4``, 3 min 47 s in all). Every proof is unbounded. The store
+FIFO and replay log proofs are k-induction with strengthening invariants in
+their harnesses, described in the Biya-DCLS Verification Results, section 3.
 
 .. table:: Proof results (``make formal``)
 
-   ============================ ============ ================== ====== ========
-   Proof                        Engine       Result             Depth  Time (s)
-   ============================ ============ ================== ====== ========
-   Stagger line, D = 1          abc pdr      proved             full   4
-   Stagger line, D = 2          abc pdr      proved             full   33
-   Stagger line, D = 3          abc pdr      proved             full   36
-   Store FIFO, write order      abc bmc3     no counterexample  20     821
-   Store FIFO, forwarding       abc bmc3     no counterexample  18     217
-   Store FIFO, cover points     smtbmc       all reached        24     20
-   Replay log                   abc bmc3     no counterexample  14     40
-   Replay log, cover points     smtbmc       all reached        30     5
-   Store FIFO, write order      abc pdr      undecided          full   over 3600
-   Store FIFO, forwarding       abc pdr      undecided          full   over 3600
-   Replay log                   abc pdr      undecided          full   over 3000
-   ============================ ============ ================== ====== ========
+   ============================ ================== ================== ====== ========
+   Proof                        Engine             Result             Depth  Time (s)
+   ============================ ================== ================== ====== ========
+   Stagger line, D = 1          abc pdr            proved             full   1
+   Stagger line, D = 2          abc pdr            proved             full   7
+   Stagger line, D = 3          abc pdr            proved             full   13
+   Store FIFO, write order      smtbmc bitwuzla    proved             full   13
+   Store FIFO, forwarding       smtbmc bitwuzla    proved             full   32
+   Store FIFO, cover points     smtbmc             all reached        24     24
+   Replay log                   smtbmc bitwuzla    proved             full   213
+   Replay log, cover points     smtbmc             all reached        30     36
+   ============================ ================== ================== ====== ========
+
+The replay log's harness ties the interrupt lines to zero and has no traps,
+so its proof covers the replay of device reads. Interrupt and WFI entries
+are not recorded in it, and WFIs and device-class stores appear only as
+differences. Interrupt replay is covered by simulation only.
 
 The stagger proof fails when its harness expects a delay of D + 1. The
 stagger and store FIFO checkers fail in simulation when one of their

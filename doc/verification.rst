@@ -5,7 +5,7 @@ Biya-DCLS Verification Results
 1 Testbench
 ===========
 
-The block is verified by self-checking simulation, bounded and full
+The block is verified by self-checking simulation, full
 SymbiYosys proofs, and deliberate one-line faults (mutants). Simulation runs
 the unit benches of the sync controller and the store FIFO and the top-level
 bench. The top-level bench holds the transaction-level reference model, the
@@ -175,7 +175,7 @@ a bounded proof with its depth or a cover with its depth. Only a run that
 ends in PASS counts. An error, a failed assertion, an unknown result and a
 time-out (1,200 s a task by default) each fail the target. The results of
 the last run, with four tasks at a time (``FORMAL_JOBS=4``), are listed in
-the following table. The whole run took 46 seconds.
+the following table. The whole run took 3 minutes 47 seconds.
 
 .. table:: Formal tasks (make formal)
 
@@ -192,7 +192,8 @@ the following table. The whole run took 46 seconds.
    store FIFO     fwd         Forwarded load data equals     Full proof    Proved, 28 s
                               in-order memory
    store FIFO     reach       Five reachability covers       Cover, 24     Reached, 21 s
-   replay log     replay_bmc3 Replay once and in order       Bounded, 14   Passed, 34 s
+   replay log     replay      Replay once and in order,      Full proof    Proved, 213 s
+                              differences recovered
    replay log     reach       Three reachability covers      Cover, 30     Reached, 23 s
    ============== =========== ============================== ============= ==============
 
@@ -210,20 +211,21 @@ FIFO's property checker in every simulation. Planted faults on copies
 set of a superseded bit) fail the bounded check at depth 12, and the first
 one leaves the induction undecided, which fails the target.
 
-3.2 Full proofs
----------------
+3.2 Replay log proof
+--------------------
 
-``make formal-full`` runs outside CI and tries the full proof of replay
-once-only, first with the engine of its proof file (``abc pdr``) and then
-with k-induction (``smtbmc`` with yices, depth ``FORMAL_KIND_DEPTH``, 24 by
-default). A proof that neither engine decides within
-``FORMAL_FULL_TIMEOUT`` is reported as not proved. The last run, with a
-limit of 600 s, was undecided for both engines (PDR had reached frame 10),
-so replay once-only stands as proved only to depth 14. The bounded check
-reaches depth 15 in 213 s and depth 16 in 483 s, too long for CI. The
-induction failures call for invariants that relate the log's entries
-between the free and tail pointers to the program model, the lookahead
-slots and the pending read, which were not written.
+The replay log's once-only replay is proved by 3-induction with bitwuzla.
+Strengthening invariants in the harness tie the log's pointers, level
+flags, lookahead slots, pending read and discarded reads to the harness's
+program and core models. The invariants that hold in the unit's own use
+(pointer order, level flags, replay within the log, the armed flag, and a
+pending read that is logged and not yet consumed) also run as assertions of
+the replay log's property checker in every simulation. The harness ties the
+interrupt lines to zero and has no traps, so the proof covers the replay of
+device reads, and interrupt and WFI entries are verified in simulation
+only. A planted fault on a copy, which lets the log answer before the first
+read's data has arrived, fails a 16-step bounded run at step 9 and leaves
+the induction undecided.
 
 3.3 Simulation twins
 --------------------

@@ -2,27 +2,25 @@
 # ============================================================================
 # run_formal.sh : run SymbiYosys tasks and state each verdict
 # ============================================================================
-# Usage: run_formal.sh ci|full TIMEOUT JOBS KIND_DEPTH FILE:TASK ...
+# Usage: run_formal.sh TIMEOUT JOBS FILE:TASK ...
 set -uo pipefail
 export LC_ALL=C
 
-kind=$1
-limit=$2
-jobs=$3
-kind_depth=$4
-shift 4
+limit=$1
+jobs=$2
+shift 2
+[ $# -gt 0 ] || { echo "run_formal.sh: no tasks"; exit 1; }
 cd "$(dirname "$0")"
 formal_dir=$(pwd)
 build=${FORMAL_BUILD:-$formal_dir/../../build/formal}
 mkdir -p "$build"
-export kind limit kind_depth formal_dir build
+export limit formal_dir build
 
 # ----------------------------------------------------------------------------
 # One task
 # ----------------------------------------------------------------------------
 # Only a log that ends in DONE (PASS counts. An error, a failed assertion, an
-# unknown result or a time-out fails, and a full proof that neither engine
-# decides is reported as not proved.
+# unknown result or a time-out fails.
 # Status of a finished run: the verdict of its log, else how it ended
 run_status() {
   local log=$1 rc=$2 status
@@ -66,35 +64,8 @@ run_task() {
   status=$(run_status "$log" $rc)
   if [ "$status" = PASS ]; then
     verdict="PASS $file $task: $what ($seconds s)"
-  elif [ "$kind" = full ]; then
-    verdict="NOT PROVED $file $task: engine of the file $status after $seconds s"
   else
     verdict="FAIL $file $task: $what, $status after $seconds s$(grep -m1 -o 'Assert failed in .*' "$log" | sed 's/^/, /')"
-  fi
-
-  # Second engine of a full proof: k-induction on the same script
-  if [ "$kind" = full ] && [ "$status" != PASS ]; then
-    local induction=$build/${file}_${task}_kind
-    mkdir -p "$induction"
-    awk -v depth="$kind_depth" -v dir="$formal_dir" '
-      /^\[options\]/ { print; print "mode prove"; print "depth " depth; section = "options"; next }
-      /^\[engines\]/ { print; print "smtbmc yices"; section = "engines"; next }
-      /^\[files\]/   { print; section = "files"; next }
-      /^\[/          { print; section = ""; next }
-      section == "options" && ($1 == "mode" || $1 == "depth") { next }
-      section == "engines" { next }
-      section == "files" && NF { print ($1 ~ /^\// ? $1 : dir "/" $1); next }
-      { print }' <<< "$config" > "$induction/proof.sby"
-    start=$(date +%s)
-    (cd "$induction" && timeout "$limit" sby -f proof.sby) > "$induction.out" 2>&1
-    rc=$?
-    seconds=$(( $(date +%s) - start ))
-    status=$(run_status "$induction.out" $rc)
-    if [ "$status" = PASS ]; then
-      verdict="PASS $file $task: full proof by $kind_depth-induction ($seconds s)"
-    else
-      verdict="$verdict, $kind_depth-induction $status after $seconds s"
-    fi
   fi
   echo "$verdict" > "$build/${file}_${task}.verdict"
 }
@@ -114,8 +85,8 @@ for job in "$@"; do
     verdict="FAIL ${job%%:*} ${job##*:}: no verdict"
   fi
   echo "$verdict"
-done | tee "$build/summary_$kind.txt"
-passed=$(grep -c '^PASS' "$build/summary_$kind.txt")
-failed=$(grep -c -v '^PASS' "$build/summary_$kind.txt")
+done | tee "$build/summary.txt"
+passed=$(grep -c '^PASS' "$build/summary.txt")
+failed=$(grep -c -v '^PASS' "$build/summary.txt")
 echo "formal: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -78,7 +78,7 @@ raise the safe-state (feathering) request.
 | `make elab`      | Synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make test`      | Unit and top-level tests and the core models' smoke tests on Verilator (random start state) and on the simulator (from X); `SEEDS=N` adds campaign seeds |
 | `make coverage`  | Line and branch coverage of the RTL (90 % each) and the test plan's cover points |
-| `make formal`    | SymbiYosys proofs at small sizes, each with its depth (`make formal-full` tries the unbounded proofs) |
+| `make formal`    | SymbiYosys proofs at small sizes, all unbounded, and their cover points |
 | `make mutants`   | The 30 deliberate one-line RTL faults of dv/mutants/mutants.tsv against their tests |
 | `make model`     | Murphi models of the epoch protocol and the load path (outside CI) |
 | `make synth`     | Synthesis of the whole block at 575 MHz on ASAP7 (outside CI) |
@@ -157,7 +157,7 @@ Verification figures (details in Biya-DCLS Verification Results):
 | Stagger line exact delay, D = 1, 2, 3 | proved (unbounded) | `make formal` |
 | Store FIFO write order, no unconfirmed store on AXI, none lost or duplicated | proved (unbounded, 2-induction) | `make formal` |
 | Store FIFO forwarding equals in-order memory | proved (unbounded, 2-induction) | `make formal` |
-| Replay log consumed exactly once, differences recovered | no counterexample to depth 14 (bounded) | `make formal` |
+| Replay log consumed exactly once, differences recovered | proved (unbounded, 3-induction; device reads, interrupt lines tied to zero) | `make formal` |
 | Mutants (30 deliberate one-line test bugs) | 23 killed, 5 proved equivalent (M01, M06, M10, M11, M23), 2 waived (M19, M25) | `make mutants` |
 | Epoch protocol model | 10,066,543 states, no violation; 19 switched-off rules each give their counterexample | `make model` |
 
@@ -171,7 +171,6 @@ not detected. The list below gives each open item with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Full proof of replay once-only | Proved only to depth 14 (`make formal`). The full proof was undecided after 600 s each for PDR and 24-induction (`make formal-full`), so it counts as not proved. The store FIFO's full proofs are done. |
 | Cover points out of reach | `replay_log_full`, `close_forced_devload_log` and `close_forced_store_wait` are waived in dv/coverage_waivers.txt, because the high-water marks of 48 store entries and 192 log entries close every non-empty epoch before a full FIFO or log can hold a request. |
 | Close checker and the log's occupancy | No port shows the cycle in which an epoch is confirmed, so the close checker counts the replay log's entries as a range. A log high-water close is accepted while the largest possible count has reached 192 entries and required once the smallest has. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |

@@ -1105,8 +1105,14 @@
         continue;
       end
 
-      // Held, then a new request under the new configuration
+      // Requested once the primary was released: an ordinary new request
       cfg = apply_config[k];
+      if (devloads[i].request >= released_at) begin
+        judge_wait(cfg, devloads[i], devloads[i].request, " after an apply", counts);
+        continue;
+      end
+
+      // Held, then a new request under the new configuration
       if (!cfg_device(cfg, devloads[i].addr)) held_judged[0]++;
       else if (spec_read(cfg, devloads[i].addr)) held_judged[1]++;
       else held_judged[2]++;

@@ -163,16 +163,17 @@ Verification figures (details in Biya-DCLS Verification Results):
 
 ## Known issues
 
-The block is not yet named release 1.0. Every feature of the specification
-is built and every test passes, but two mutant survivors are open, the full
-proofs are undecided, and an upset in the primary's request path alone is
-not detected. The list below gives each open item with its reason.
-
+This is release 1.0. Every feature of the specification is built, every
+test of the lists passes (`make test`), the mutant table is closed, every
+proof of `make formal` is unbounded, and no data corruption or hang is
+known. The items below are limits of the verification or of the stated
+behaviour, each with its reason.
 
 | Item | Status and reason |
 |---|---|
 | Cover points out of reach | `replay_log_full`, `close_forced_devload_log` and `close_forced_store_wait` are waived in dv/coverage_waivers.txt, because the high-water marks of 48 store entries and 192 log entries close every non-empty epoch before a full FIFO or log can hold a request. |
 | Close checker and the log's occupancy | No port shows the cycle in which an epoch is confirmed, so the close checker counts the replay log's entries as a range. A log high-water close is accepted while the largest possible count has reached 192 entries and required once the smallest has. |
+| Timing of one probe in the coverage build | probe_checker_fault_in_replay needs a window of a few cycles in which recovery has ended while replay still runs, and it places its second fault there. In the coverage build the same seed runs four cycles apart from the test build, the window does not occur and the test fails its own precondition (`make coverage`). It passes in `make test` on both simulators. Why the two builds differ by four cycles was not found. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
 | Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |

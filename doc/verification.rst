@@ -48,23 +48,24 @@ of lines or of branches. Every excluded line is listed in
 matches a coverage point fails the target.
 
 The figures of the last run are given in the following table. That run
-merged the 196 passing top-level tests and the 67 unit tests of the sync
-controller and the store FIFO. No test failed. The package files hold no
-counted line of their own.
+merged the 316 passing top-level tests and the 75 unit tests of the sync
+controller and the store FIFO. Two top-level tests failed in the coverage
+build and were left out of the merge (section 2.3). The package files hold
+no counted line of their own.
 
 .. table:: Line and branch coverage (make coverage)
 
    =============================== ============ ============ ========
    RTL file                        Lines        Branches     Waived
    =============================== ============ ============ ========
-   bya_crc64.sv                    3/3          1/1          26
+   bya_crc64.sv                    3/3          3/3          42
    bya_dcls.sv                     4/4          0/0          0
    bya_recovery_regs.sv            214/214      34/34        0
    bya_recovery_seq.sv             72/72        31/31        5
-   bya_replay_log.sv               50/50        16/16        0
+   bya_replay_log.sv               87/89        44/44        0
    bya_replay_log_record.sv        82/82        30/30        0
-   bya_replay_log_replay.sv        103/103      41/41        0
-   bya_signature.sv                105/105      47/47        0
+   bya_replay_log_replay.sv        104/104      41/41        0
+   bya_signature.sv                148/148      64/64        0
    bya_stagger.sv                  54/54        20/20        2
    bya_state_ckpt.sv               79/79        51/51        6
    bya_state_ckpt_restore.sv       65/65        30/31        0
@@ -72,18 +73,21 @@ counted line of their own.
    bya_store_fifo_drain.sv         25/25        31/31        0
    bya_store_fifo_entries.sv       80/80        100/100      0
    bya_store_fifo_fwd.sv           17/17        19/19        0
-   bya_store_fifo_read.sv          54/54        76/76        0
+   bya_store_fifo_read.sv          58/58        81/81        0
    bya_sync_ctrl.sv                184/184      222/222      0
    macro/fakeram_256x128.sv        6/6          4/4          0
-   Total                           1321/1321    920/921      39
-   Total, per cent                 100.0 %      99.9 %      
+   Total                           1406/1408    972/973      55
+   Total, per cent                 99.9 %       99.9 %
    =============================== ============ ============ ========
 
-The waived points are the elaboration-time functions of the CRC and the
-reset image, the clamp of a D of zero, which the DELAY register refuses,
-and the recovery sequencer's fault for a restore that overruns its bound.
-The one branch left open is the restore sequencer's wait for a merge that
-is still pending when a restore starts, which no test has yet produced.
+The waived points are the elaboration-time functions of the two CRC-64
+instances and the reset image, the clamp of a D of zero, which the DELAY
+register refuses, and the recovery sequencer's fault for a restore that
+overruns its bound. The branch left open is the restore sequencer's wait
+for a merge that is still pending when a restore starts, which no test has
+yet produced. The two lines left open in ``bya_replay_log.sv`` choose the
+end compare for a cycle in which a replayed answer and the drop of an old
+entry meet, which no test has produced either.
 
 2.2 Cover points
 ----------------
@@ -158,10 +162,16 @@ of ``make coverage`` hit 96 of the 99 points, with the three above waived.
 2.3 Failing tests
 -----------------
 
-No top-level or unit test failed in the last full run of the lists on
-Verilator (``make test``), and the known-failures list is empty. The
-closure tests ``log_spec_fill_d8`` and ``log_spec_fill_d32`` reach the
-replay log's high-water mark and its close.
+No top-level, unit or core-model smoke test failed in the last full run of
+the lists on Verilator and on the simulator (``make test``), and the
+known-failures list is empty. In the coverage build, which runs some seeds
+a few cycles apart from the test build, two top-level tests failed in the
+last run of ``make coverage``. ``apply_interval_traffic`` seed 2 judged a
+read requested in the cycle of an apply's release as a held read, which the
+testbench has since corrected. ``probe_checker_fault_in_replay`` needs a
+window of a few cycles in which recovery has ended and replay still runs,
+and in that build the window does not occur, so the test fails its own
+precondition. It stands in the README's known issues.
 
 3 Formal proofs
 ===============

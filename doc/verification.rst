@@ -379,24 +379,12 @@ undecided, so the proofs are not vacuous.
 ========================
 
 CI runs ``make lint elab test coverage formal mutants FORMAL_JOBS=4`` on a
-clean clone. The line was run once on the final design on this 8-core
-machine. Its first run stopped at ``make formal``, where one stagger task
-crashed because the tasks of one proof file shared a status database while
-they ran side by side. Each task now has its own folder, and a crash is
-reported as an error rather than a time-out. ``make formal mutants`` was
-then run again on the same clone and passed. The times are given in the
-following table.
-
-.. table:: Wall times of the CI line on 8 cores
-
-   ===================================== ===================================================
-   Part                                  Wall time
-   ===================================== ===================================================
-   make lint elab test coverage          about 11 min (the first run, up to its formal step)
-   make formal mutants                   19 min 17 s (second run)
-   Whole line                            about 30 min
-   ===================================== ===================================================
-
-The mutant run reported 23 rows killed, 3 proved equivalent (M01, M10 and
-M23, each proved again on the run), 2 waived (M19 and M25) and 2 open (M06
-and M11), which are not run again and stand in the README's known issues.
+clean clone. The line was last run on this 8-core machine, on a clone taken
+before the replay log's unbounded proof replaced its bounded one in
+``make formal``. It passed in 1,909 s (about 32 minutes) with 836 tests
+passed and none failed: 318 top-level, 37 and 38 unit and 21 core-model
+smoke tests on each simulator, and the coverage runs. Its ``make formal``
+passed 8 of 8 tasks and its ``make mutants`` reported 23 rows killed, 5
+proved equivalent and 2 waived. The unbounded replay proof adds about three
+minutes to ``make formal`` (3 min 47 s for the whole target with four
+tasks at a time, run on its own).

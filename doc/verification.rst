@@ -48,9 +48,9 @@ of lines or of branches. Every excluded line is listed in
 matches a coverage point fails the target.
 
 The figures of the last run are given in the following table. That run
-merged the 316 passing top-level tests and the 75 unit tests of the sync
-controller and the store FIFO. Two top-level tests failed in the coverage
-build and were left out of the merge (section 2.3). The package files hold
+merged the 317 passing top-level tests and the 75 unit tests of the sync
+controller and the store FIFO. One top-level test failed in the coverage
+build and was left out of the merge (section 2.3). The package files hold
 no counted line of their own.
 
 .. table:: Line and branch coverage (make coverage)
@@ -165,10 +165,11 @@ of ``make coverage`` hit 96 of the 99 points, with the three above waived.
 No top-level, unit or core-model smoke test failed in the last full run of
 the lists on Verilator and on the simulator (``make test``), and the
 known-failures list is empty. In the coverage build, which runs some seeds
-a few cycles apart from the test build, two top-level tests failed in the
-last run of ``make coverage``. ``apply_interval_traffic`` seed 2 judged a
-read requested in the cycle of an apply's release as a held read, which the
-testbench has since corrected. ``probe_checker_fault_in_replay`` needs a
+a few cycles apart from the test build, one top-level test failed in the
+last run of ``make coverage``. An earlier run also failed
+``apply_interval_traffic`` seed 2 there, which judged a read requested in
+the cycle of an apply's release as a held read, and the testbench has since
+been corrected. ``probe_checker_fault_in_replay`` needs a
 window of a few cycles in which recovery has ended and replay still runs,
 and in that build the window does not occur, so the test fails its own
 precondition. It stands in the README's known issues.
@@ -379,12 +380,9 @@ undecided, so the proofs are not vacuous.
 ========================
 
 CI runs ``make lint elab test coverage formal mutants FORMAL_JOBS=4`` on a
-clean clone. The line was last run on this 8-core machine, on a clone taken
-before the replay log's unbounded proof replaced its bounded one in
-``make formal``. It passed in 1,909 s (about 32 minutes) with 836 tests
-passed and none failed: 318 top-level, 37 and 38 unit and 21 core-model
-smoke tests on each simulator, and the coverage runs. Its ``make formal``
-passed 8 of 8 tasks and its ``make mutants`` reported 23 rows killed, 5
-proved equivalent and 2 waived. The unbounded replay proof adds about three
-minutes to ``make formal`` (3 min 47 s for the whole target with four
-tasks at a time, run on its own).
+clean clone. The line was last run on this 8-core machine on the released
+design and passed in 1,928 s (about 32 minutes) with 836 tests passed and
+none failed: 318 top-level, 37 and 38 unit and 21 core-model smoke tests on
+each simulator, and the coverage runs. Its ``make formal`` passed 8 of 8
+tasks, and its ``make mutants`` reported 23 rows killed, 5 proved
+equivalent and 2 waived.

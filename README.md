@@ -155,7 +155,7 @@ Verification figures (details in Biya-DCLS Verification Results):
 |---|---|---|
 | Test lists, Verilator and simulator | 318 top-level, 75 unit and 21 core-model smoke tests, all passing on both | `make test` |
 | Line and branch coverage of rtl/ | 99.9 % lines (1406/1408), 99.9 % branches (972/973), 55 points waived with reasons, against 90 % | `make coverage` |
-| Cover points of the test plan | 96 of 99 hit over 316 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
+| Cover points of the test plan | 96 of 99 hit over 317 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
 | Stagger line exact delay, D = 1, 2, 3 | proved (unbounded) | `make formal` |
 | Store FIFO write order, no unconfirmed store on AXI, none lost or duplicated | proved (unbounded, 2-induction) | `make formal` |
 | Store FIFO forwarding equals in-order memory | proved (unbounded, 2-induction) | `make formal` |

@@ -328,4 +328,13 @@ package bya_pkg;
     return enable && in_region(addr, base, mask);
   endfunction
 
+  // Device and actuator regions are both device class. Only the region fields
+  // of the configuration are read.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic device_class(logic [ADDR_W-1:0] addr, bya_cfg_t cfg);
+    return in_region(addr, cfg.dev_base, cfg.dev_mask) ||
+        in_region(addr, cfg.act_base, cfg.act_mask);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
 endpackage

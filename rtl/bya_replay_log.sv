@@ -255,11 +255,11 @@ module bya_replay_log
   // compared here for that case alone
   always_comb begin
     for (int add = 0; add < ADDS; add++) begin
-      commit_end_ahead[add] = commit_q + ptr_t'(add) == end_q;
+      commit_end_ahead[add] = commit_ahead[add] == end_q;
     end
   end
 
-  assign tail_end_ahead = tail_q + 1'b1 == end_q;
+  assign tail_end_ahead = tail_ahead[1] == end_q;
 
   always_comb begin
     if (rec_irq) begin

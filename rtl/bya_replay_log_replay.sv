@@ -89,18 +89,15 @@ module bya_replay_log_replay
   // ==========================================================================
   // Differences at a commit
   // ==========================================================================
-  logic in_device;
-  logic in_actuator;
   logic device_store;
   logic irq_next;
   logic skipped;
   logic beat_diff;
   logic drop;
 
-  assign in_device = in_region(beat_i.mem_addr, cfg_i.dev_base, cfg_i.dev_mask);
-  assign in_actuator = in_region(beat_i.mem_addr, cfg_i.act_base, cfg_i.act_mask);
-  assign device_store = beat_i.mem_valid & beat_i.mem_write & ~beat_i.trap &
-      (in_device | in_actuator);
+  assign device_store = beat_i.mem_valid & beat_i.mem_write & ~beat_i.trap & device_class(
+      beat_i.mem_addr, cfg_i
+  );
   assign irq_next = slot_q[0].valid & slot_q[0].entry.kind == KIND_IRQ & eq_prev0;
   assign skipped = slot_q[0].valid & (eq_idx0 | passed0);
 

@@ -88,15 +88,6 @@ module bya_store_fifo
     REQ_READ
   } request_state_e;
 
-  // Device and actuator regions are both device class. Only the region fields
-  // of the configuration are read.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic device_class(logic [ADDR_W-1:0] addr, bya_cfg_t cfg);
-    return in_region(addr, cfg.dev_base, cfg.dev_mask) ||
-        in_region(addr, cfg.act_base, cfg.act_mask);
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   typedef struct packed {
     logic [SIZE_W-1:0] size;
     logic [ADDR_W-1:0] addr;

@@ -73,8 +73,6 @@ module bya_store_fifo_read
   logic fetch_waiting;
   logic fetch_take;
   logic [ADDR_W-1:0] fetch_head_addr;
-  logic fetch_in_dev;
-  logic fetch_in_act;
   logic fetch_device;
 
   assign fetch_waiting = fetch_head_q != fetch_tail_q;
@@ -115,10 +113,8 @@ module bya_store_fifo_read
   // A device-class fetch never reaches AR, so an upset or wrong-path fetch
   // address cannot read a device register. The region compare runs on the
   // queued word address, the one AR would carry, off the core's request path.
-  assign fetch_head_addr  = {fetch_addr_q[fetch_head_q[FQ_PTR_W-1:0]][ADDR_W-1:2], 2'b00};
-  assign fetch_in_dev     = in_region(fetch_head_addr, cfg_i.dev_base, cfg_i.dev_mask);
-  assign fetch_in_act     = in_region(fetch_head_addr, cfg_i.act_base, cfg_i.act_mask);
-  assign fetch_device     = fetch_in_dev || fetch_in_act;
+  assign fetch_head_addr = {fetch_addr_q[fetch_head_q[FQ_PTR_W-1:0]][ADDR_W-1:2], 2'b00};
+  assign fetch_device    = device_class(fetch_head_addr, cfg_i);
 
   // ==========================================================================
   // Address channel

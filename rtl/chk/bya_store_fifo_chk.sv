@@ -371,11 +371,7 @@ module bya_store_fifo_chk
   logic device_commit;
   logic device_commit_q;
 
-  assign device_commit = store_commit && (in_region(
-      pri_mem_commit_i.mem_addr, cfg_i.dev_base, cfg_i.dev_mask
-  ) || in_region(
-      pri_mem_commit_i.mem_addr, cfg_i.act_base, cfg_i.act_mask
-  ));
+  assign device_commit = store_commit && device_class(pri_mem_commit_i.mem_addr, cfg_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) device_commit_q <= 1'b0;
@@ -562,15 +558,11 @@ module bya_store_fifo_chk
   // ==========================================================================
   // Device-class fetches
   // ==========================================================================
-  logic ar_in_dev;
-  logic ar_in_act;
-
-  assign ar_in_dev = in_region(axi_araddr_o, cfg_i.dev_base, cfg_i.dev_mask);
-  assign ar_in_act = in_region(axi_araddr_o, cfg_i.act_base, cfg_i.act_mask);
-
   a_fetch_device_not_on_ar :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_arvalid_o && axi_arprot_o[2] |-> !ar_in_dev && !ar_in_act);
+      axi_arvalid_o && axi_arprot_o[2] |-> !device_class(
+      axi_araddr_o, cfg_i
+  ));
 
   // A local fetch fault takes no R beat and answers zero data
   a_local_no_r :

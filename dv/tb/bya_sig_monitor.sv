@@ -6,6 +6,7 @@
 
 module bya_sig_monitor
   import bya_pkg::*;
+  import bya_tb_pkg::*;
 (
     input logic             clk_i,
     input logic             rst_ni,
@@ -27,7 +28,6 @@ module bya_sig_monitor
     input bya_sig_t         compare_chk_sig_i
 );
 
-  localparam logic [63:0] POLY = 64'h42F0_E1EB_A9EA_3693;
 
   typedef struct {
     bya_sig_t    signature;
@@ -58,16 +58,6 @@ module bya_sig_monitor
   // ==========================================================================
   // Bit-serial CRC-64
   // ==========================================================================
-  function automatic bya_sig_t fold(bya_sig_t crc, bya_sig_word_t word);
-    logic [SIG_WORD_W-1:0] bits;
-    logic                  feedback;
-    bits = word;
-    for (int i = SIG_WORD_W - 1; i >= 0; i--) begin
-      feedback = crc[63] ^ bits[i];
-      crc      = {crc[62:0], 1'b0} ^ (feedback ? POLY : 64'd0);
-    end
-    return crc;
-  endfunction
 
   // The published check value of this CRC from a zero start is
   // 0x6C40DF5F0B497347 over the ASCII string "123456789".
@@ -80,7 +70,7 @@ module bya_sig_monitor
     for (int c = 0; c < text.len(); c++) begin
       for (int i = 7; i >= 0; i--) begin
         feedback = crc[63] ^ text[c][i];
-        crc      = {crc[62:0], 1'b0} ^ (feedback ? POLY : 64'd0);
+        crc      = {crc[62:0], 1'b0} ^ (feedback ? SIG_POLY : 64'd0);
       end
     end
     return crc;
@@ -113,16 +103,6 @@ module bya_sig_monitor
     core.data_requests = 0;
   endfunction
 
-  // Each request rotates the fold left by one bit, then is XORed in
-  function automatic logic [DATA_REQ_W-1:0] data_fold_next(logic [DATA_REQ_W-1:0] fold,
-                                                           bya_data_req_t request);
-    return {fold[DATA_REQ_W-2:0], fold[DATA_REQ_W-1]} ^ request;
-  endfunction
-
-  function automatic logic [ADDR_W-1:0] fetch_fold_next(logic [ADDR_W-1:0] fold,
-                                                        logic [ADDR_W-1:0] addr);
-    return {fold[ADDR_W-2:0], fold[ADDR_W-1]} ^ addr;
-  endfunction
 
   // A beat closes its span, so a request accepted in the beat's own cycle
   // goes into the next word. Up to the last cycle of a restore nothing is
@@ -144,18 +124,18 @@ module bya_sig_monitor
 
     if (data.valid && core_in.data_ready) begin
       if (core.data_requests != 0) report($sformatf("%s: second data request in one span", name));
-      core.data_fold = data_fold_next(core.data_fold, data);
+      core.data_fold = sig_data_fold_next(core.data_fold, data);
       core.data_requests++;
     end
     if (fetch.valid && core_in.fetch_ready) begin
-      core.fetch_fold = fetch_fold_next(core.fetch_fold, fetch.addr);
+      core.fetch_fold = sig_fetch_fold_next(core.fetch_fold, fetch.addr);
     end
     if (restore.active) core_span_restart(core);
   endfunction
 
   // Fold of the word sampled in the previous cycle, and its instruction count
   function automatic bya_sig_t core_crc_after(core_t core);
-    return core.word_q.beat.valid ? fold(core.crc, core.word_q) : core.crc;
+    return core.word_q.beat.valid ? sig_word_fold(core.crc, core.word_q) : core.crc;
   endfunction
 
   function automatic int unsigned core_count_after(core_t core);

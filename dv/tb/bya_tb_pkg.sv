@@ -243,4 +243,32 @@ package bya_tb_pkg;
     endcase
   endfunction
 
+  // ==========================================================================
+  // Signature words
+  // ==========================================================================
+  localparam logic [63:0] SIG_POLY = 64'h42F0_E1EB_A9EA_3693;
+
+  // Bit-serial CRC-64 of one signature word, most significant bit first
+  function automatic logic [63:0] sig_word_fold(logic [63:0] crc, bya_sig_word_t word);
+    logic [SIG_WORD_W-1:0] bits;
+    logic                  feedback;
+    bits = word;
+    for (int i = SIG_WORD_W - 1; i >= 0; i--) begin
+      feedback = crc[63] ^ bits[i];
+      crc      = {crc[62:0], 1'b0} ^ (feedback ? SIG_POLY : 64'd0);
+    end
+    return crc;
+  endfunction
+
+  // Each request rotates a span's fold left by one bit, then is XORed in
+  function automatic logic [DATA_REQ_W-1:0] sig_data_fold_next(logic [DATA_REQ_W-1:0] fold,
+                                                               bya_data_req_t request);
+    return {fold[DATA_REQ_W-2:0], fold[DATA_REQ_W-1]} ^ request;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] sig_fetch_fold_next(logic [ADDR_W-1:0] fold,
+                                                            logic [ADDR_W-1:0] addr);
+    return {fold[ADDR_W-2:0], fold[ADDR_W-1]} ^ addr;
+  endfunction
+
 endpackage

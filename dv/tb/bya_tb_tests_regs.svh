@@ -466,26 +466,14 @@
   int               record_restart_idx;
   bit               record_stop;
 
-  function automatic logic [63:0] crc_fold(logic [63:0] crc, bya_sig_word_t word);
-    logic [SIG_WORD_W-1:0] bits;
-    logic feedback;
-    bits = word;
-    for (int i = SIG_WORD_W - 1; i >= 0; i--) begin
-      feedback = crc[63] ^ bits[i];
-      crc = {crc[62:0], 1'b0};
-      if (feedback) crc ^= 64'h42F0_E1EB_A9EA_3693;
-    end
-    return crc;
-  endfunction
-
   // Request folds of one core's open span
   function automatic void span_accept(ref bya_sig_word_t span, input bya_fetch_req_t fetch,
                                       input bya_data_req_t data, input bya_core_in_t core_in);
     if (data.valid && core_in.data_ready) begin
-      span.data_fold = {span.data_fold[DATA_REQ_W-2:0], span.data_fold[DATA_REQ_W-1]} ^ DATA_REQ_W'(data);
+      span.data_fold = sig_data_fold_next(span.data_fold, data);
     end
     if (fetch.valid && core_in.fetch_ready) begin
-      span.fetch_fold = {span.fetch_fold[ADDR_W-2:0], span.fetch_fold[ADDR_W-1]} ^ fetch.addr;
+      span.fetch_fold = sig_fetch_fold_next(span.fetch_fold, fetch.addr);
     end
   endfunction
 
@@ -546,7 +534,7 @@
     prefix.delete();
     foreach (beats[i]) begin
       if (index[i] < start) continue;
-      crc = crc_fold(crc, beats[i]);
+      crc = sig_word_fold(crc, beats[i]);
       if (beats[i].beat.last) prefix.push_back(crc);
     end
   endfunction

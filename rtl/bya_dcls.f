@@ -4,6 +4,7 @@ rtl/bya_ram_sp.sv
 -f rtl/macro/bya_macro.f
 rtl/bya_crc64.sv
 rtl/bya_stagger.sv
+rtl/bya_signature_core.sv
 rtl/bya_signature.sv
 rtl/bya_sync_ctrl.sv
 rtl/bya_store_fifo_entries.sv

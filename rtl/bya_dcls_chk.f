@@ -1,4 +1,5 @@
 rtl/chk/bya_stagger_chk.sv
+rtl/chk/bya_signature_core_chk.sv
 rtl/chk/bya_signature_chk.sv
 rtl/chk/bya_sync_ctrl_chk.sv
 rtl/chk/bya_store_fifo_chk.sv

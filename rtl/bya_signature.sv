@@ -41,67 +41,11 @@ module bya_signature
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam bya_sig_t SIG_INIT = '1;
 
   typedef logic [DEPTH-1:0] slot_t;
   typedef logic [COUNT_W-1:0] count_t;
 
   localparam slot_t SLOT_FIRST = slot_t'(1'b1);
-
-  typedef logic [DATA_REQ_W-1:0] data_fold_t;
-  typedef logic [ADDR_W-1:0] fetch_fold_t;
-
-  // Requests one core accepted in one cycle
-  typedef struct packed {
-    logic              fetch_valid;
-    logic [ADDR_W-1:0] fetch_addr;
-    bya_data_req_t     data_req;
-  } accept_t;
-
-  // Requests of the open span, folded into the signature with its next beat
-  typedef struct packed {
-    data_fold_t  data_fold;
-    fetch_fold_t fetch_fold;
-  } span_fold_t;
-
-  localparam int unsigned SPAN_FOLD_W = $bits(span_fold_t);
-
-  function automatic accept_t accepted(bya_fetch_req_t fetch_req, logic fetch_ready,
-                                       bya_data_req_t data_req, logic data_ready);
-    accept_t requests;
-    requests = '0;
-    if (fetch_req.valid && fetch_ready) begin
-      requests.fetch_valid = 1'b1;
-      requests.fetch_addr  = fetch_req.addr;
-    end
-    if (data_req.valid && data_ready) begin
-      requests.data_req = data_req;
-    end
-    return requests;
-  endfunction
-
-  // Each request rotates its fold left by one bit before it is XORed in, so
-  // a repeated or reordered request cannot cancel. A beat starts a new span
-  // with the requests of its own cycle.
-  function automatic span_fold_t span_next(span_fold_t pending, accept_t requests, logic beat_valid,
-                                           logic restart);
-    span_fold_t base;
-    span_fold_t next;
-    base = beat_valid ? '0 : pending;
-    next = base;
-    if (requests.data_req.valid) begin
-      next.data_fold = {base.data_fold[DATA_REQ_W-2:0], base.data_fold[DATA_REQ_W-1]} ^
-          data_fold_t'(requests.data_req);
-    end
-    if (requests.fetch_valid) begin
-      next.fetch_fold = {base.fetch_fold[ADDR_W-2:0], base.fetch_fold[ADDR_W-1]} ^
-          requests.fetch_addr;
-    end
-    if (restart) begin
-      next = '0;
-    end
-    return next;
-  endfunction
 
   logic flush;
   logic hold_confirm;
@@ -112,154 +56,63 @@ module bya_signature
   // ==========================================================================
   // Entry registers
   // ==========================================================================
-  bya_commit_beat_t pri_beat_q;
-  bya_commit_beat_t chk_beat_q;
-  bya_close_t       close_q;
-  logic             flush_q;
-  accept_t          pri_accept_d;
-  accept_t          pri_accept_q;
-  accept_t          chk_accept_d;
-  accept_t          chk_accept_q;
-  logic             pri_restore_q;
-  logic             chk_restore_q;
-
-  assign pri_accept_d = accepted(
-      pri_sig_fetch_req_i,
-      pri_sig_core_in_i.fetch_ready,
-      pri_sig_data_req_i,
-      pri_sig_core_in_i.data_ready
-  );
-  assign chk_accept_d = accepted(
-      chk_sig_fetch_req_i,
-      chk_sig_core_in_i.fetch_ready,
-      chk_sig_data_req_i,
-      chk_sig_core_in_i.data_ready
-  );
+  bya_close_t close_q;
+  logic       flush_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pri_beat_q    <= '0;
-      chk_beat_q    <= '0;
-      close_q       <= '0;
-      flush_q       <= 1'b0;
-      pri_accept_q  <= '0;
-      chk_accept_q  <= '0;
-      pri_restore_q <= 1'b0;
-      chk_restore_q <= 1'b0;
+      close_q <= '0;
+      flush_q <= 1'b0;
     end else begin
-      pri_beat_q    <= pri_sig_commit_i;
-      chk_beat_q    <= chk_sig_commit_i;
-      close_q       <= sync_sig_close_d_i;
-      flush_q       <= flush;
-      pri_accept_q  <= pri_accept_d;
-      chk_accept_q  <= chk_accept_d;
-      pri_restore_q <= pri_sig_restore_i.active;
-      chk_restore_q <= chk_sig_restore_i.active;
+      close_q <= sync_sig_close_d_i;
+      flush_q <= flush;
     end
   end
+
+  assign sig_all_close_q_o = close_q;
+
+  // ==========================================================================
+  // Core signatures
+  // ==========================================================================
+  // The primary restarts at each close, the checker when it reaches the
+  // head of the FIFO.
+  bya_commit_beat_t pri_beat_q;
+  bya_commit_beat_t chk_beat_q;
+  bya_sig_t         pri_sig_after;
+  bya_sig_t         chk_sig_after;
+  logic             pri_restart;
+  logic             chk_restart;
+
+  assign pri_restart = flush | close_q.valid;
+
+  bya_signature_core u_pri (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .commit_i   (pri_sig_commit_i),
+      .fetch_req_i(pri_sig_fetch_req_i),
+      .data_req_i (pri_sig_data_req_i),
+      .core_in_i  (pri_sig_core_in_i),
+      .restore_i  (pri_sig_restore_i),
+      .restart_i  (pri_restart),
+      .beat_q_o   (pri_beat_q),
+      .sig_after_o(pri_sig_after)
+  );
+
+  bya_signature_core u_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .commit_i   (chk_sig_commit_i),
+      .fetch_req_i(chk_sig_fetch_req_i),
+      .data_req_i (chk_sig_data_req_i),
+      .core_in_i  (chk_sig_core_in_i),
+      .restore_i  (chk_sig_restore_i),
+      .restart_i  (chk_restart),
+      .beat_q_o   (chk_beat_q),
+      .sig_after_o(chk_sig_after)
+  );
 
   assign sig_all_pri_commit_q_o = pri_beat_q;
   assign sig_all_chk_commit_q_o = chk_beat_q;
-  assign sig_all_close_q_o      = close_q;
-
-  // ==========================================================================
-  // Pending requests
-  // ==========================================================================
-  // A registered beat folds the pending fields, while the requests of the
-  // beat's own cycle arrive from the entry register and open the next span.
-  // Requests up to the last cycle of a restore are dropped.
-  span_fold_t pri_pending_q;
-  span_fold_t pri_pending_d;
-  logic       pri_pending_en;
-  span_fold_t chk_pending_q;
-  span_fold_t chk_pending_d;
-  logic       chk_pending_en;
-
-  assign pri_pending_d = span_next(pri_pending_q, pri_accept_q, pri_beat_q.valid, pri_restore_q);
-  assign pri_pending_en = pri_restore_q | pri_beat_q.valid | pri_accept_q.fetch_valid |
-      pri_accept_q.data_req.valid;
-
-  assign chk_pending_d = span_next(chk_pending_q, chk_accept_q, chk_beat_q.valid, chk_restore_q);
-  assign chk_pending_en = chk_restore_q | chk_beat_q.valid | chk_accept_q.fetch_valid |
-      chk_accept_q.data_req.valid;
-
-  // The CRC is linear, so the request fields of the word enter the fold as
-  // their own term. It is computed from the next pending value and registered
-  // with it, which keeps the fold as deep as for a bare beat.
-  bya_sig_t pri_request_crc_d;
-  bya_sig_t pri_request_crc_q;
-  bya_sig_t chk_request_crc_d;
-  bya_sig_t chk_request_crc_q;
-
-  bya_crc64 #(
-      .WIDTH(SPAN_FOLD_W)
-  ) u_pri_request_crc64 (
-      .crc_i ('0),
-      .data_i(pri_pending_d),
-      .crc_o (pri_request_crc_d)
-  );
-
-  bya_crc64 #(
-      .WIDTH(SPAN_FOLD_W)
-  ) u_chk_request_crc64 (
-      .crc_i ('0),
-      .data_i(chk_pending_d),
-      .crc_o (chk_request_crc_d)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pri_pending_q     <= '0;
-      pri_request_crc_q <= '0;
-    end else if (pri_pending_en) begin
-      pri_pending_q     <= pri_pending_d;
-      pri_request_crc_q <= pri_request_crc_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_pending_q     <= '0;
-      chk_request_crc_q <= '0;
-    end else if (chk_pending_en) begin
-      chk_pending_q     <= chk_pending_d;
-      chk_request_crc_q <= chk_request_crc_d;
-    end
-  end
-
-  // ==========================================================================
-  // Primary signature
-  // ==========================================================================
-  bya_sig_word_t pri_beat_word;
-  bya_sig_t      pri_beat_crc;
-  bya_sig_t      pri_sig_q;
-  bya_sig_t      pri_sig_fold;
-  bya_sig_t      pri_sig_after;
-  bya_sig_t      pri_sig_d;
-  logic          pri_sig_en;
-
-  assign pri_beat_word = '{beat: pri_beat_q, data_fold: '0, fetch_fold: '0};
-
-  bya_crc64 #(
-      .WIDTH(SIG_WORD_W)
-  ) u_pri_crc64 (
-      .crc_i (pri_sig_q),
-      .data_i(pri_beat_word),
-      .crc_o (pri_beat_crc)
-  );
-
-  assign pri_sig_fold  = pri_beat_crc ^ pri_request_crc_q;
-  assign pri_sig_after = pri_beat_q.valid ? pri_sig_fold : pri_sig_q;
-  assign pri_sig_d     = (flush || close_q.valid) ? SIG_INIT : pri_sig_after;
-  assign pri_sig_en    = flush | close_q.valid | pri_beat_q.valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pri_sig_q <= SIG_INIT;
-    end else if (pri_sig_en) begin
-      pri_sig_q <= pri_sig_d;
-    end
-  end
 
   // ==========================================================================
   // Sync-point FIFO
@@ -333,52 +186,21 @@ module bya_signature
   end
 
   // ==========================================================================
-  // Checker signature and close
+  // Checker close
   // ==========================================================================
   // The incremented count is kept in its own register, so the close decision
   // is a mux and one compare with no carry chain in front of it.
-  bya_sig_word_t chk_beat_word;
-  bya_sig_t      chk_beat_crc;
-  bya_sig_t      chk_sig_q;
-  bya_sig_t      chk_sig_fold;
-  bya_sig_t      chk_sig_after;
-  bya_sig_t      chk_sig_d;
-  logic          chk_sig_en;
-  bya_icount_t   chk_count_q;
-  bya_icount_t   chk_count_inc_q;
-  bya_icount_t   chk_count_after;
-  logic          chk_last;
-  logic          chk_close;
-  logic          chk_restart;
+  bya_icount_t chk_count_q;
+  bya_icount_t chk_count_inc_q;
+  bya_icount_t chk_count_after;
+  logic        chk_last;
+  logic        chk_close;
 
-  assign chk_beat_word = '{beat: chk_beat_q, data_fold: '0, fetch_fold: '0};
-
-  bya_crc64 #(
-      .WIDTH(SIG_WORD_W)
-  ) u_chk_crc64 (
-      .crc_i (chk_sig_q),
-      .data_i(chk_beat_word),
-      .crc_o (chk_beat_crc)
-  );
-
-  assign chk_sig_fold    = chk_beat_crc ^ chk_request_crc_q;
   assign chk_last        = chk_beat_q.valid & chk_beat_q.last;
   assign chk_count_after = chk_last ? chk_count_inc_q : chk_count_q;
   assign chk_close       = fifo_head_valid & (chk_count_after == fifo_head.count) & ~flush;
   assign chk_restart     = flush | chk_close;
   assign fifo_pop        = chk_close;
-
-  assign chk_sig_after   = chk_beat_q.valid ? chk_sig_fold : chk_sig_q;
-  assign chk_sig_d       = chk_restart ? SIG_INIT : chk_sig_after;
-  assign chk_sig_en      = chk_restart | chk_beat_q.valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_sig_q <= SIG_INIT;
-    end else if (chk_sig_en) begin
-      chk_sig_q <= chk_sig_d;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -204,12 +204,12 @@ module bya_signature_equiv
   // The copies share their CRC networks (the netlist changes of this
   // harness), which is sound only while each pair's inputs are equal
   always_comb begin
-    assert (u_gate.u_pri_crc64.crc_i == u_gold.u_pri_crc64.crc_i);
-    assert (u_gate.u_pri_crc64.data_i == u_gold.u_pri_crc64.data_i);
-    assert (u_gate.u_chk_crc64.crc_i == u_gold.u_chk_crc64.crc_i);
-    assert (u_gate.u_chk_crc64.data_i == u_gold.u_chk_crc64.data_i);
-    assert (u_gate.u_pri_request_crc64.data_i == u_gold.u_pri_request_crc64.data_i);
-    assert (u_gate.u_chk_request_crc64.data_i == u_gold.u_chk_request_crc64.data_i);
+    assert (u_gate.u_pri.u_crc64.crc_i == u_gold.u_pri.u_crc64.crc_i);
+    assert (u_gate.u_pri.u_crc64.data_i == u_gold.u_pri.u_crc64.data_i);
+    assert (u_gate.u_chk.u_crc64.crc_i == u_gold.u_chk.u_crc64.crc_i);
+    assert (u_gate.u_chk.u_crc64.data_i == u_gold.u_chk.u_crc64.data_i);
+    assert (u_gate.u_pri.u_request_crc64.data_i == u_gold.u_pri.u_request_crc64.data_i);
+    assert (u_gate.u_chk.u_request_crc64.data_i == u_gold.u_chk.u_request_crc64.data_i);
   end
 
   // M06 blocks events only when a mismatch was seen and hold_confirm is high.
@@ -219,24 +219,24 @@ module bya_signature_equiv
   // from the flush to the release, so they agree again when it falls.
   if (ROW == "M06") begin : g_m06
     always_comb begin
-      assert (u_gate.pri_beat_q == u_gold.pri_beat_q);
-      assert (u_gate.chk_beat_q == u_gold.chk_beat_q);
-      assert (u_gate.pri_accept_q == u_gold.pri_accept_q);
-      assert (u_gate.chk_accept_q == u_gold.chk_accept_q);
-      assert (u_gate.pri_restore_q == u_gold.pri_restore_q);
-      assert (u_gate.chk_restore_q == u_gold.chk_restore_q);
-      assert (u_gate.pri_pending_q == u_gold.pri_pending_q);
-      assert (u_gate.chk_pending_q == u_gold.chk_pending_q);
-      assert (u_gate.pri_request_crc_q == u_gold.pri_request_crc_q);
-      assert (u_gate.chk_request_crc_q == u_gold.chk_request_crc_q);
+      assert (u_gate.u_pri.beat_q == u_gold.u_pri.beat_q);
+      assert (u_gate.u_chk.beat_q == u_gold.u_chk.beat_q);
+      assert (u_gate.u_pri.accept_q == u_gold.u_pri.accept_q);
+      assert (u_gate.u_chk.accept_q == u_gold.u_chk.accept_q);
+      assert (u_gate.u_pri.restore_q == u_gold.u_pri.restore_q);
+      assert (u_gate.u_chk.restore_q == u_gold.u_chk.restore_q);
+      assert (u_gate.u_pri.pending_q == u_gold.u_pri.pending_q);
+      assert (u_gate.u_chk.pending_q == u_gold.u_chk.pending_q);
+      assert (u_gate.u_pri.request_crc_q == u_gold.u_pri.request_crc_q);
+      assert (u_gate.u_chk.request_crc_q == u_gold.u_chk.request_crc_q);
+      assert (u_gate.u_pri.sig_q == u_gold.u_pri.sig_q);
+      assert (u_gate.u_chk.sig_q == u_gold.u_chk.sig_q);
       assert (u_gate.close_q == u_gold.close_q);
       assert (u_gate.flush_q == u_gold.flush_q);
-      assert (u_gate.pri_sig_q == u_gold.pri_sig_q);
       assert (u_gate.fifo_q == u_gold.fifo_q);
       assert (u_gate.fifo_write_sel_q == u_gold.fifo_write_sel_q);
       assert (u_gate.fifo_read_sel_q == u_gold.fifo_read_sel_q);
       assert (u_gate.fifo_count_q == u_gold.fifo_count_q);
-      assert (u_gate.chk_sig_q == u_gold.chk_sig_q);
       assert (u_gate.chk_count_q == u_gold.chk_count_q);
       assert (u_gate.chk_count_inc_q == u_gold.chk_count_inc_q);
       assert (u_gate.compare_valid_s2 == u_gold.compare_valid_s2);

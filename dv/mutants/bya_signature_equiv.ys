@@ -6,12 +6,12 @@
 # because the harness asserts that the inputs of each pair of CRC networks
 # are equal, and the proof fails if they ever differ.
 opt_clean -purge
-connect -unset u_gate.pri_beat_crc
-connect -set u_gate.pri_beat_crc u_gold.pri_beat_crc
-connect -unset u_gate.chk_beat_crc
-connect -set u_gate.chk_beat_crc u_gold.chk_beat_crc
-connect -unset u_gate.pri_request_crc_d
-connect -set u_gate.pri_request_crc_d u_gold.pri_request_crc_d
-connect -unset u_gate.chk_request_crc_d
-connect -set u_gate.chk_request_crc_d u_gold.chk_request_crc_d
+connect -unset u_gate.u_pri.beat_crc
+connect -set u_gate.u_pri.beat_crc u_gold.u_pri.beat_crc
+connect -unset u_gate.u_chk.beat_crc
+connect -set u_gate.u_chk.beat_crc u_gold.u_chk.beat_crc
+connect -unset u_gate.u_pri.request_crc_d
+connect -set u_gate.u_pri.request_crc_d u_gold.u_pri.request_crc_d
+connect -unset u_gate.u_chk.request_crc_d
+connect -set u_gate.u_chk.request_crc_d u_gold.u_chk.request_crc_d
 opt_clean

@@ -40,7 +40,7 @@ SYNTH_BLACKBOX  ?=
 SYNTH_FOCUS     ?= u_store_fifo.u_fwd.hit_s1_q* \
                    u_store_fifo.u_fwd.hit_s1_q*>u_store_fifo.u_fwd.fwd_*_q_o* \
                    u_replay_log.full_q* \
-                   u_signature.chk_beat_q\[180\]*>u_replay_log.full_q*
+                   u_signature.u_chk.beat_q\[180\]*>u_replay_log.full_q*
 
 SYNTH_ARGS       = -top $(SYNTH_TOP) -f $(RTL_F) -sdc $(SYNTH_SDC) -out $(SYNTH_DIR) \
                    -threads $(SYNTH_THREADS) $(foreach r,$(SYNTH_RESET),-reset $(r)) \

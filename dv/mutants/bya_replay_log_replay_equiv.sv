@@ -49,74 +49,43 @@ module bya_replay_log_replay_equiv
   replay_out_t gold;
   replay_out_t gate;
 
-  bya_replay_log_replay #(
-      .PTR_W(PTR_W)
-  ) u_gold (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .irq_i(irq_i),
-      .cfg_i(cfg_i),
-      .beat_i(beat_i),
-      .beat_idx_i(beat_idx_i),
-      .flush_i(flush_i),
-      .armed_q_i(armed_q_i),
-      .irq_mask_q_i(irq_mask_q_i),
-      .start_i(start_i),
-      .end_q_i(end_q_i),
-      .wr_i(wr_i),
-      .pend_valid_q_i(pend_valid_q_i),
-      .pend_done_q_i(pend_done_q_i),
-      .pend_ptr_q_i(pend_ptr_q_i),
-      .pend_entry_q_i(pend_entry_q_i),
-      .pend_fill_i(pend_fill_i),
-      .done_i(done_i),
-      .ram_rdata_i(ram_rdata_i),
-      .req_i(req_i),
-      .rd_o(gold.rd_o),
-      .rd_addr_o(gold.rd_addr_o),
-      .consume_o(gold.consume_o),
-      .drop_o(gold.drop_o),
-      .beat_diff_o(gold.beat_diff_o),
-      .diff_o(gold.diff_o),
-      .rsp_q_o(gold.rsp_q_o),
-      .irq_o(gold.irq_o),
-      .halt_o(gold.halt_o)
-  );
+  // The copies differ only in the record that takes their outputs
+  `define BYA_REPLAY_PORTS(side) \
+      .clk_i         (clk_i), \
+      .rst_ni        (rst_ni), \
+      .irq_i         (irq_i), \
+      .cfg_i         (cfg_i), \
+      .beat_i        (beat_i), \
+      .beat_idx_i    (beat_idx_i), \
+      .flush_i       (flush_i), \
+      .armed_q_i     (armed_q_i), \
+      .irq_mask_q_i  (irq_mask_q_i), \
+      .start_i       (start_i), \
+      .end_q_i       (end_q_i), \
+      .wr_i          (wr_i), \
+      .pend_valid_q_i(pend_valid_q_i), \
+      .pend_done_q_i (pend_done_q_i), \
+      .pend_ptr_q_i  (pend_ptr_q_i), \
+      .pend_entry_q_i(pend_entry_q_i), \
+      .pend_fill_i   (pend_fill_i), \
+      .done_i        (done_i), \
+      .ram_rdata_i   (ram_rdata_i), \
+      .req_i         (req_i), \
+      .rd_o          (side.rd_o), \
+      .rd_addr_o     (side.rd_addr_o), \
+      .consume_o     (side.consume_o), \
+      .drop_o        (side.drop_o), \
+      .beat_diff_o   (side.beat_diff_o), \
+      .diff_o        (side.diff_o), \
+      .rsp_q_o       (side.rsp_q_o), \
+      .irq_o         (side.irq_o), \
+      .halt_o        (side.halt_o)
 
-  bya_replay_log_replay_mutant #(
-      .PTR_W(PTR_W)
-  ) u_gate (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .irq_i(irq_i),
-      .cfg_i(cfg_i),
-      .beat_i(beat_i),
-      .beat_idx_i(beat_idx_i),
-      .flush_i(flush_i),
-      .armed_q_i(armed_q_i),
-      .irq_mask_q_i(irq_mask_q_i),
-      .start_i(start_i),
-      .end_q_i(end_q_i),
-      .wr_i(wr_i),
-      .pend_valid_q_i(pend_valid_q_i),
-      .pend_done_q_i(pend_done_q_i),
-      .pend_ptr_q_i(pend_ptr_q_i),
-      .pend_entry_q_i(pend_entry_q_i),
-      .pend_fill_i(pend_fill_i),
-      .done_i(done_i),
-      .ram_rdata_i(ram_rdata_i),
-      .req_i(req_i),
-      .rd_o(gate.rd_o),
-      .rd_addr_o(gate.rd_addr_o),
-      .consume_o(gate.consume_o),
-      .drop_o(gate.drop_o),
-      .beat_diff_o(gate.beat_diff_o),
-      .diff_o(gate.diff_o),
-      .rsp_q_o(gate.rsp_q_o),
-      .irq_o(gate.irq_o),
-      .halt_o(gate.halt_o)
-  );
+  bya_replay_log_replay #(.PTR_W(PTR_W)) u_gold (`BYA_REPLAY_PORTS(gold));
 
+  bya_replay_log_replay_mutant #(.PTR_W(PTR_W)) u_gate (`BYA_REPLAY_PORTS(gate));
+
+  `undef BYA_REPLAY_PORTS
 
   bya_miter #(
       .WIDTH($bits(replay_out_t))

@@ -53,86 +53,57 @@ module bya_signature_equiv
   // Both copies
   // ==========================================================================
   // Each copy drives its own recovery sequencer, whose control comes back to
-  // it as in the block. The sequencer's other inputs are free.
-  bya_signature u_gold (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .pri_sig_commit_i      (pri_sig_commit_i),
-      .pri_sig_fetch_req_i   (pri_sig_fetch_req_i),
-      .pri_sig_data_req_i    (pri_sig_data_req_i),
-      .pri_sig_core_in_i     (pri_sig_core_in_i),
-      .pri_sig_restore_i     (pri_sig_restore_i),
-      .chk_sig_commit_i      (chk_sig_commit_i),
-      .chk_sig_fetch_req_i   (chk_sig_fetch_req_i),
-      .chk_sig_data_req_i    (chk_sig_data_req_i),
-      .chk_sig_core_in_i     (chk_sig_core_in_i),
-      .chk_sig_restore_i     (chk_sig_restore_i),
-      .sync_sig_close_d_i    (sync_sig_close_d_i),
-      .rcv_sig_ctl_q_i       (gold.ctl),
-      .sig_all_pri_commit_q_o(gold.pri_commit),
-      .sig_all_chk_commit_q_o(gold.chk_commit),
-      .sig_all_close_q_o     (gold.close),
-      .sig_all_confirm_q_o   (gold.confirm),
-      .sig_sync_chk_close_q_o(gold.chk_close),
-      .sig_rcv_fault_q_o     (gold.fault)
-  );
+  // it as in the block. The sequencer's other inputs are free. The copies
+  // differ only in the record that takes their outputs.
+  `define BYA_SIGNATURE_PORTS(side) \
+      .clk_i                 (clk_i), \
+      .rst_ni                (rst_ni), \
+      .pri_sig_commit_i      (pri_sig_commit_i), \
+      .pri_sig_fetch_req_i   (pri_sig_fetch_req_i), \
+      .pri_sig_data_req_i    (pri_sig_data_req_i), \
+      .pri_sig_core_in_i     (pri_sig_core_in_i), \
+      .pri_sig_restore_i     (pri_sig_restore_i), \
+      .chk_sig_commit_i      (chk_sig_commit_i), \
+      .chk_sig_fetch_req_i   (chk_sig_fetch_req_i), \
+      .chk_sig_data_req_i    (chk_sig_data_req_i), \
+      .chk_sig_core_in_i     (chk_sig_core_in_i), \
+      .chk_sig_restore_i     (chk_sig_restore_i), \
+      .sync_sig_close_d_i    (sync_sig_close_d_i), \
+      .rcv_sig_ctl_q_i       (side.ctl), \
+      .sig_all_pri_commit_q_o(side.pri_commit), \
+      .sig_all_chk_commit_q_o(side.chk_commit), \
+      .sig_all_close_q_o     (side.close), \
+      .sig_all_confirm_q_o   (side.confirm), \
+      .sig_sync_chk_close_q_o(side.chk_close), \
+      .sig_rcv_fault_q_o     (side.fault)
 
-  bya_recovery_seq u_gold_seq (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .cfg_budget_i             (rcv_budget_i),
-      .cfg_window_i             (rcv_window_i),
-      .pri_rcv_halt_q_i         (rcv_pri_halt_i),
-      .sig_rcv_fault_q_i        (gold.fault),
-      .sync_rcv_fault_q_i       (rcv_sync_fault_i),
-      .mem_rcv_fault_q_i        (rcv_mem_fault_i),
-      .sig_rcv_confirm_q_i      (gold.confirm.valid),
-      .ckpt_rcv_restore_done_q_i(rcv_restore_done_i),
-      .ckpt_rcv_ecc_fatal_q_i   (rcv_ecc_fatal_i),
-      .rcv_all_ctl_q_o          (gold.ctl),
-      .seq_regs_fault_d_o       (gold.seq_fault),
-      .seq_regs_rollback_d_o    (gold.seq_rollback)
-  );
+  bya_signature u_gold (`BYA_SIGNATURE_PORTS(gold));
 
-  bya_signature_mutant u_gate (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .pri_sig_commit_i      (pri_sig_commit_i),
-      .pri_sig_fetch_req_i   (pri_sig_fetch_req_i),
-      .pri_sig_data_req_i    (pri_sig_data_req_i),
-      .pri_sig_core_in_i     (pri_sig_core_in_i),
-      .pri_sig_restore_i     (pri_sig_restore_i),
-      .chk_sig_commit_i      (chk_sig_commit_i),
-      .chk_sig_fetch_req_i   (chk_sig_fetch_req_i),
-      .chk_sig_data_req_i    (chk_sig_data_req_i),
-      .chk_sig_core_in_i     (chk_sig_core_in_i),
-      .chk_sig_restore_i     (chk_sig_restore_i),
-      .sync_sig_close_d_i    (sync_sig_close_d_i),
-      .rcv_sig_ctl_q_i       (gate.ctl),
-      .sig_all_pri_commit_q_o(gate.pri_commit),
-      .sig_all_chk_commit_q_o(gate.chk_commit),
-      .sig_all_close_q_o     (gate.close),
-      .sig_all_confirm_q_o   (gate.confirm),
-      .sig_sync_chk_close_q_o(gate.chk_close),
-      .sig_rcv_fault_q_o     (gate.fault)
-  );
+  bya_signature_mutant u_gate (`BYA_SIGNATURE_PORTS(gate));
 
-  bya_recovery_seq u_gate_seq (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .cfg_budget_i             (rcv_budget_i),
-      .cfg_window_i             (rcv_window_i),
-      .pri_rcv_halt_q_i         (rcv_pri_halt_i),
-      .sig_rcv_fault_q_i        (gate.fault),
-      .sync_rcv_fault_q_i       (rcv_sync_fault_i),
-      .mem_rcv_fault_q_i        (rcv_mem_fault_i),
-      .sig_rcv_confirm_q_i      (gate.confirm.valid),
-      .ckpt_rcv_restore_done_q_i(rcv_restore_done_i),
-      .ckpt_rcv_ecc_fatal_q_i   (rcv_ecc_fatal_i),
-      .rcv_all_ctl_q_o          (gate.ctl),
-      .seq_regs_fault_d_o       (gate.seq_fault),
-      .seq_regs_rollback_d_o    (gate.seq_rollback)
-  );
+  `undef BYA_SIGNATURE_PORTS
+
+  `define BYA_SEQ_PORTS(side) \
+      .clk_i                    (clk_i), \
+      .rst_ni                   (rst_ni), \
+      .cfg_budget_i             (rcv_budget_i), \
+      .cfg_window_i             (rcv_window_i), \
+      .pri_rcv_halt_q_i         (rcv_pri_halt_i), \
+      .sig_rcv_fault_q_i        (side.fault), \
+      .sync_rcv_fault_q_i       (rcv_sync_fault_i), \
+      .mem_rcv_fault_q_i        (rcv_mem_fault_i), \
+      .sig_rcv_confirm_q_i      (side.confirm.valid), \
+      .ckpt_rcv_restore_done_q_i(rcv_restore_done_i), \
+      .ckpt_rcv_ecc_fatal_q_i   (rcv_ecc_fatal_i), \
+      .rcv_all_ctl_q_o          (side.ctl), \
+      .seq_regs_fault_d_o       (side.seq_fault), \
+      .seq_regs_rollback_d_o    (side.seq_rollback)
+
+  bya_recovery_seq u_gold_seq (`BYA_SEQ_PORTS(gold));
+
+  bya_recovery_seq u_gate_seq (`BYA_SEQ_PORTS(gate));
+
+  `undef BYA_SEQ_PORTS
 
   // The block reads the signatures of the fault record only through the
   // sequencer, which takes them from a valid record alone, so they are

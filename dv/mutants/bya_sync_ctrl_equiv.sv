@@ -100,71 +100,44 @@ module bya_sync_ctrl_equiv
   // ==========================================================================
   // Both copies
   // ==========================================================================
-  bya_sync_ctrl u_gold (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .cfg_i                   (cfg_i),
-      .pri_sync_commit_i       (pri_sync_commit_i),
-      .pri_sync_core_in_i      (pri_sync_core_in_i),
-      .sig_sync_pri_commit_q_i (sig_sync_pri_commit_q_i),
-      .sig_sync_chk_commit_q_i (sig_sync_chk_commit_q_i),
-      .sig_sync_confirm_q_i    (sig_sync_confirm_q_i),
-      .sig_sync_chk_close_q_i  (sig_sync_chk_close_q_i),
-      .mem_sync_status_q_i     (mem_sync_status_q_i),
-      .log_sync_high_water_q_i (log_sync_high_water_q_i),
-      .log_sync_irq_halt_d_i   (log_sync_irq_halt_d_i),
-      .log_sync_replay_q_i     (log_sync_replay_q_i),
-      .ckpt_sync_merge_busy_q_i(ckpt_sync_merge_busy_q_i),
-      .rcv_sync_ctl_q_i        (rcv_sync_ctl_q_i),
-      .rcv_sync_apply_req_q_i  (rcv_sync_apply_req_q_i),
-      .sync_stg_halt_d_o       (gold.stg_halt),
-      .sync_stg_preload_d_o    (gold.stg_preload),
-      .sync_sig_close_d_o      (gold.sig_close),
-      .sync_mem_epoch_q_o      (gold.mem_epoch),
-      .sync_all_pri_idx_q_o    (gold.all_pri_idx),
-      .sync_mem_chk_idx_q_o    (gold.mem_chk_idx),
-      .sync_rcv_fault_q_o      (gold.rcv_fault),
-      .sync_rcv_oldest_q_o     (gold.rcv_oldest),
-      .sync_rcv_apply_load_d_o (gold.rcv_apply_load),
-      .sync_rcv_idle_q_o       (gold.rcv_idle),
-      .sync_rcv_unconfirmed_q_o(gold.rcv_unconfirmed),
-      .sync_rcv_stall_q_o      (gold.rcv_stall),
-      .sync_mem_confirmed_q_o  (gold.mem_confirmed),
-      .sync_mem_apply_hold_q_o (gold.mem_apply_hold)
-  );
+  // The copies differ only in the record that takes their outputs
+  `define BYA_SYNC_CTRL_PORTS(side) \
+      .clk_i                   (clk_i), \
+      .rst_ni                  (rst_ni), \
+      .cfg_i                   (cfg_i), \
+      .pri_sync_commit_i       (pri_sync_commit_i), \
+      .pri_sync_core_in_i      (pri_sync_core_in_i), \
+      .sig_sync_pri_commit_q_i (sig_sync_pri_commit_q_i), \
+      .sig_sync_chk_commit_q_i (sig_sync_chk_commit_q_i), \
+      .sig_sync_confirm_q_i    (sig_sync_confirm_q_i), \
+      .sig_sync_chk_close_q_i  (sig_sync_chk_close_q_i), \
+      .mem_sync_status_q_i     (mem_sync_status_q_i), \
+      .log_sync_high_water_q_i (log_sync_high_water_q_i), \
+      .log_sync_irq_halt_d_i   (log_sync_irq_halt_d_i), \
+      .log_sync_replay_q_i     (log_sync_replay_q_i), \
+      .ckpt_sync_merge_busy_q_i(ckpt_sync_merge_busy_q_i), \
+      .rcv_sync_ctl_q_i        (rcv_sync_ctl_q_i), \
+      .rcv_sync_apply_req_q_i  (rcv_sync_apply_req_q_i), \
+      .sync_stg_halt_d_o       (side.stg_halt), \
+      .sync_stg_preload_d_o    (side.stg_preload), \
+      .sync_sig_close_d_o      (side.sig_close), \
+      .sync_mem_epoch_q_o      (side.mem_epoch), \
+      .sync_all_pri_idx_q_o    (side.all_pri_idx), \
+      .sync_mem_chk_idx_q_o    (side.mem_chk_idx), \
+      .sync_rcv_fault_q_o      (side.rcv_fault), \
+      .sync_rcv_oldest_q_o     (side.rcv_oldest), \
+      .sync_rcv_apply_load_d_o (side.rcv_apply_load), \
+      .sync_rcv_idle_q_o       (side.rcv_idle), \
+      .sync_rcv_unconfirmed_q_o(side.rcv_unconfirmed), \
+      .sync_rcv_stall_q_o      (side.rcv_stall), \
+      .sync_mem_confirmed_q_o  (side.mem_confirmed), \
+      .sync_mem_apply_hold_q_o (side.mem_apply_hold)
 
-  bya_sync_ctrl_mutant u_gate (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .cfg_i                   (cfg_i),
-      .pri_sync_commit_i       (pri_sync_commit_i),
-      .pri_sync_core_in_i      (pri_sync_core_in_i),
-      .sig_sync_pri_commit_q_i (sig_sync_pri_commit_q_i),
-      .sig_sync_chk_commit_q_i (sig_sync_chk_commit_q_i),
-      .sig_sync_confirm_q_i    (sig_sync_confirm_q_i),
-      .sig_sync_chk_close_q_i  (sig_sync_chk_close_q_i),
-      .mem_sync_status_q_i     (mem_sync_status_q_i),
-      .log_sync_high_water_q_i (log_sync_high_water_q_i),
-      .log_sync_irq_halt_d_i   (log_sync_irq_halt_d_i),
-      .log_sync_replay_q_i     (log_sync_replay_q_i),
-      .ckpt_sync_merge_busy_q_i(ckpt_sync_merge_busy_q_i),
-      .rcv_sync_ctl_q_i        (rcv_sync_ctl_q_i),
-      .rcv_sync_apply_req_q_i  (rcv_sync_apply_req_q_i),
-      .sync_stg_halt_d_o       (gate.stg_halt),
-      .sync_stg_preload_d_o    (gate.stg_preload),
-      .sync_sig_close_d_o      (gate.sig_close),
-      .sync_mem_epoch_q_o      (gate.mem_epoch),
-      .sync_all_pri_idx_q_o    (gate.all_pri_idx),
-      .sync_mem_chk_idx_q_o    (gate.mem_chk_idx),
-      .sync_rcv_fault_q_o      (gate.rcv_fault),
-      .sync_rcv_oldest_q_o     (gate.rcv_oldest),
-      .sync_rcv_apply_load_d_o (gate.rcv_apply_load),
-      .sync_rcv_idle_q_o       (gate.rcv_idle),
-      .sync_rcv_unconfirmed_q_o(gate.rcv_unconfirmed),
-      .sync_rcv_stall_q_o      (gate.rcv_stall),
-      .sync_mem_confirmed_q_o  (gate.mem_confirmed),
-      .sync_mem_apply_hold_q_o (gate.mem_apply_hold)
-  );
+  bya_sync_ctrl u_gold (`BYA_SYNC_CTRL_PORTS(gold));
+
+  bya_sync_ctrl_mutant u_gate (`BYA_SYNC_CTRL_PORTS(gate));
+
+  `undef BYA_SYNC_CTRL_PORTS
 
   bya_miter #(
       .WIDTH($bits(sync_out_t))

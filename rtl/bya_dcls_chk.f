@@ -8,4 +8,5 @@ rtl/chk/bya_replay_log_chk.sv
 rtl/chk/bya_recovery_chk.sv
 rtl/chk/bya_stagger_prop_chk.sv
 rtl/chk/bya_store_fifo_prop_chk.sv
+rtl/chk/bya_store_fifo_prop_bind.sv
 rtl/chk/bya_replay_log_prop_chk.sv

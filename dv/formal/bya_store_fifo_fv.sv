@@ -45,7 +45,6 @@ module bya_store_fifo_fv
     input logic [ADDR_W-3:0] other_word_i
 );
 
-  localparam int unsigned CNT_W = $clog2(DEPTH + 2);
   localparam int unsigned QUEUE = DEPTH + 1;
   localparam int unsigned QIDX_W = $clog2(QUEUE + 1);
   localparam int unsigned READS = 4;
@@ -398,91 +397,68 @@ module bya_store_fifo_fv
   end
 
   // ==========================================================================
-  // Shadow of committed stores, oldest first, until their write response
+  // Store properties and the shadow of committed stores
   // ==========================================================================
-  typedef struct packed {
-    logic [ADDR_W-3:0] word;
-    logic [DATA_W-1:0] data;
-    logic [STRB_W-1:0] strb;
-    bya_epoch_id_t     epoch;
-    logic              confirmed;
-    logic              aw_sent;
-    logic              w_sent;
-  } shadow_t;
-
-  shadow_t              shadow_q         [QUEUE];
-  logic    [QIDX_W-1:0] shadow_n_q;
-  logic    [QIDX_W-1:0] aw_ptr_q;
-  logic    [QIDX_W-1:0] w_ptr_q;
-  logic                 aw_fire;
-  logic                 w_fire;
-  logic                 b_fire;
-  logic                 answered_store_q;
+  // The property checker of the simulations keeps the shadow and holds the
+  // store order, drain and entry properties, so they are proved as written
+  // there. Its load checks are replaced here by in-order memory.
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic answered_store_q;
 
   assign aw_fire = axi_awvalid_o && awready_i;
   assign w_fire  = axi_wvalid_o && wready_i;
   assign b_fire  = bvalid_i && axi_bready_o;
 
+  bya_store_fifo_prop_chk #(
+      .DEPTH      (DEPTH),
+      .DRAIN_BOUND(DRAIN_BOUND),
+      .LOAD_CHECKS(1'b0)
+  ) u_prop (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg),
+      .pri_mem_commit_i   (commit),
+      .pri_mem_data_req_i (data_req),
+      .pri_mem_core_in_i  (core_in_q),
+      .sync_mem_epoch_q_i (open_epoch_q),
+      .sig_mem_confirm_q_i(confirm),
+      .rcv_mem_ctl_q_i    (ctl),
+      .mem_stg_bundle_d_o (mem_stg_bundle_d_o),
+      .axi_awvalid_o      (axi_awvalid_o),
+      .axi_awready_i      (awready_i),
+      .axi_awaddr_o       (axi_awaddr_o),
+      .axi_awprot_o       (axi_awprot_o),
+      .axi_awlen_o        (axi_awlen_o),
+      .axi_awburst_o      (axi_awburst_o),
+      .axi_wvalid_o       (axi_wvalid_o),
+      .axi_wready_i       (wready_i),
+      .axi_wdata_o        (axi_wdata_o),
+      .axi_wstrb_o        (axi_wstrb_o),
+      .axi_wlast_o        (axi_wlast_o),
+      .axi_bvalid_i       (bvalid_i),
+      .axi_bready_o       (axi_bready_o),
+      .head_q             (u_store_fifo.u_entries.head_q),
+      .drain_q            (u_store_fifo.u_entries.drain_q),
+      .confirm_q          (u_store_fifo.u_entries.confirm_q),
+      .tail_q             (u_store_fifo.u_entries.tail_q),
+      .epoch_count_q      (u_store_fifo.u_entries.epoch_count_q),
+      .entry_state        ((2 * DEPTH)'(u_store_fifo.u_entries.state_q)),
+      .entry_word         (u_store_fifo.u_entries.word_q),
+      .entry_data         (u_store_fifo.u_entries.data_q),
+      .entry_strb         (u_store_fifo.u_entries.strb_q),
+      .entry_epoch        (u_store_fifo.u_entries.epoch_q),
+      .superseded_q       (u_store_fifo.u_entries.superseded_q),
+      .final_q            (u_store_fifo.u_entries.final_q),
+      .superseder_q       (u_store_fifo.u_entries.superseder_q),
+      .reserved_q         (u_store_fifo.reserved_q),
+      .write_count_q      (u_store_fifo.u_drain.outstanding_q)
+  );
+
   // B only for a write whose address and data have both been accepted
   always_comb begin
-    assume (!bvalid_i || (aw_ptr_q != '0 && w_ptr_q != '0));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_n_q <= '0;
-      aw_ptr_q   <= '0;
-      w_ptr_q    <= '0;
-    end else begin
-      automatic shadow_t              next   [QUEUE];
-      automatic logic    [QIDX_W-1:0] n;
-      automatic logic    [QIDX_W-1:0] aw_ptr;
-      automatic logic    [QIDX_W-1:0] w_ptr;
-      next   = shadow_q;
-      n      = shadow_n_q;
-      aw_ptr = aw_ptr_q;
-      w_ptr  = w_ptr_q;
-
-      if (aw_fire) aw_ptr = aw_ptr + 1'b1;
-      if (w_fire) w_ptr = w_ptr + 1'b1;
-
-      // confirm of the oldest epoch
-      if (do_confirm) begin
-        for (int i = 0; i < QUEUE; i++) begin
-          if (QIDX_W'(i) < n && next[i].epoch == oldest) next[i].confirmed = 1'b1;
-        end
-      end
-
-      // store commit
-      if (store_commit && n != QIDX_W'(QUEUE)) begin
-        next[n].word      = req_q.addr[ADDR_W-1:2];
-        next[n].data      = wdata_i;
-        next[n].strb      = wstrb_i;
-        next[n].epoch     = open_epoch_q;
-        next[n].confirmed = 1'b0;
-        n                 = n + 1'b1;
-      end
-
-      // write response frees the oldest
-      if (b_fire) begin
-        for (int i = 0; i < QUEUE - 1; i++) next[i] = next[i+1];
-        n      = n - 1'b1;
-        aw_ptr = aw_ptr - 1'b1;
-        w_ptr  = w_ptr - 1'b1;
-      end
-
-      // rollback keeps only the confirmed stores
-      if (flush) begin
-        for (int i = QUEUE - 1; i >= 0; i--) begin
-          if (QIDX_W'(i) < n && !next[i].confirmed) n = QIDX_W'(i);
-        end
-      end
-
-      shadow_q   <= next;
-      shadow_n_q <= n;
-      aw_ptr_q   <= aw_ptr;
-      w_ptr_q    <= w_ptr;
-    end
+    assume (!bvalid_i || (u_prop.aw_ptr_q != '0 && u_prop.w_ptr_q != '0));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -504,10 +480,10 @@ module bya_store_fifo_fv
   logic [       7:0] head_byte;
   logic              head_hits;
 
-  assign ar_fire   = axi_arvalid_o && arready_i;
-  assign r_fire    = rvalid_i && axi_rready_o;
-  assign head_hits = shadow_q[0].word == watch_word_q && shadow_q[0].strb[watch_lane_q];
-  assign head_byte = lane_of(shadow_q[0].data, watch_lane_q);
+  assign ar_fire = axi_arvalid_o && arready_i;
+  assign r_fire = rvalid_i && axi_rready_o;
+  assign head_hits = u_prop.shadow_q[0].word == watch_word_q && u_prop.shadow_q[0].strb[watch_lane_q];
+  assign head_byte = lane_of(u_prop.shadow_q[0].data, watch_lane_q);
 
   always_comb begin
     assume (!rvalid_i || reads_q != '0);
@@ -547,9 +523,9 @@ module bya_store_fifo_fv
     automatic logic [7:0] value;
     value = memory_q;
     for (int i = 0; i < QUEUE; i++) begin
-      if (QIDX_W'(i) < shadow_n_q && shadow_q[i].word == watch_word_q
-          && shadow_q[i].strb[watch_lane_q])
-        value = lane_of(shadow_q[i].data, watch_lane_q);
+      if (QIDX_W'(i) < u_prop.shadow_n_q && u_prop.shadow_q[i].word == watch_word_q
+          && u_prop.shadow_q[i].strb[watch_lane_q])
+        value = lane_of(u_prop.shadow_q[i].data, watch_lane_q);
     end
     arch_q = value;
   end
@@ -557,50 +533,9 @@ module bya_store_fifo_fv
   // ==========================================================================
   // Properties
   // ==========================================================================
-  shadow_t               aw_entry;
-  shadow_t               w_entry;
-  logic    [ DATA_W-1:0] w_mask;
-  logic    [BOUND_W-1:0] wait_q;
-  logic                  drain_due;
-
   always_comb begin
-    aw_entry = shadow_q[aw_ptr_q];
-    w_entry  = shadow_q[w_ptr_q];
-    for (int b = 0; b < STRB_W; b++) w_mask[8*b+:8] = {8{w_entry.strb[b]}};
-  end
-
-  // A confirmed store that waits with both channels ready must leave soon
-  assign drain_due = aw_ptr_q < shadow_n_q && aw_entry.confirmed && awready_i && wready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wait_q <= '0;
-    else if (!drain_due || aw_fire) wait_q <= '0;
-    else if (wait_q != BOUND_W'(DRAIN_BOUND)) wait_q <= wait_q + 1'b1;
-  end
-
-  logic aw_in_order;
-  logic w_in_order;
-
-  assign aw_in_order = !aw_fire || (aw_ptr_q < shadow_n_q && aw_entry.confirmed
-                                    && axi_awaddr_o[ADDR_W-1:2] == aw_entry.word);
-  assign w_in_order  = !w_fire || (w_ptr_q < shadow_n_q && w_entry.confirmed
-                                   && axi_wstrb_o == w_entry.strb
-                                   && (axi_wdata_o & w_mask) == (w_entry.data & w_mask));
-
-  // The forwarding proof takes the proven write order as given
-  always_comb begin
-    if (rst_ni && !CHECK_ORDER) begin
-      assume (aw_in_order);
-      assume (w_in_order);
-    end
     if (rst_ni && CHECK_ORDER) begin
-      // only confirmed stores, in commit order, once each
-      assert (aw_in_order);
-      assert (w_in_order);
-      assert (!axi_awvalid_o || (axi_awlen_o == '0 && axi_awburst_o == 2'b01 && axi_awprot_o == '0));
-      assert (!axi_wvalid_o || axi_wlast_o);
-      assert (wait_q != BOUND_W'(DRAIN_BOUND));
-      assert (32'(shadow_n_q) + 32'(answered_store_q) <= DEPTH);
+      assert (32'(u_prop.shadow_n_q) + 32'(answered_store_q) <= DEPTH);
     end
     if (rst_ni && CHECK_FWD) begin
       // load data equals in-order memory at the watched byte
@@ -621,17 +556,12 @@ module bya_store_fifo_fv
   // ==========================================================================
   // Induction invariants
   // ==========================================================================
-  // The shadow and the harness state are tied to the unit's pointers, entries
-  // and request state, so that k-induction closes. The encodings below are
-  // those of the unit's state enums.
-  localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned EPOCHS = 2 ** EPOCH_ID_W;
+  // The harness state is tied to the unit's request state and to the shadow
+  // of the property checker, whose own assertions tie it to the entries, so
+  // that k-induction closes. The encodings below are those of the unit's
+  // state enums.
   localparam int unsigned RQ_PTR_W = $clog2(READ_OUTSTANDING);
 
-  localparam logic [1:0] ENTRY_FREE = 2'd0;
-  localparam logic [1:0] ENTRY_UNCONFIRMED = 2'd1;
-  localparam logic [1:0] ENTRY_CONFIRMED = 2'd2;
-  localparam logic [1:0] ENTRY_ISSUED = 2'd3;
   localparam logic [2:0] REQ_IDLE = 3'd0;
   localparam logic [2:0] REQ_STORE = 3'd1;
   localparam logic [2:0] REQ_LOAD = 3'd2;
@@ -639,98 +569,42 @@ module bya_store_fifo_fv
   localparam logic [2:0] READ_LOAD = 3'd1;
   localparam logic [2:0] READ_DROPPED = 3'd3;
 
-  logic [   PTR_W:0] issued_n;
-  logic [   PTR_W:0] confirmed_n;
-  logic [   PTR_W:0] stored_n;
   logic [       2:0] request_state;
   logic              reserved;
   logic              rsp_q;
   logic [RQ_PTR_W:0] read_count;
-  logic              aw_pending;
-  logic              w_pending;
 
-  assign issued_n      = u_store_fifo.u_entries.drain_q - u_store_fifo.u_entries.head_q;
-  assign confirmed_n   = u_store_fifo.u_entries.confirm_q - u_store_fifo.u_entries.head_q;
-  assign stored_n      = u_store_fifo.u_entries.tail_q - u_store_fifo.u_entries.head_q;
   assign request_state = u_store_fifo.request_state_q;
   assign reserved      = u_store_fifo.reserved_q;
   assign rsp_q         = core_in_q.data_rsp_valid;
   assign read_count    = u_store_fifo.u_read.read_tail_q - u_store_fifo.u_read.read_head_q;
-  assign aw_pending    = u_store_fifo.u_drain.aw_valid_q;
-  assign w_pending     = u_store_fifo.u_drain.w_valid_q;
 
-  // Entries against the shadow, oldest first
-  always_comb begin
-    if (rst_ni) begin
-      assert (32'(stored_n) == 32'(shadow_n_q));
-      assert (issued_n <= confirmed_n);
-      assert (confirmed_n <= stored_n);
-      assert (32'(issued_n) == 32'(aw_ptr_q) + 32'(aw_pending));
-      assert (32'(issued_n) == 32'(w_ptr_q) + 32'(w_pending));
-      assert (32'(u_store_fifo.u_drain.outstanding_q) == 32'(issued_n));
-      assert (32'(stored_n) + 32'(reserved) <= DEPTH);
-      for (int k = 0; k < DEPTH; k++) begin
-        automatic logic [PTR_W-1:0] index;
-        automatic logic [      1:0] expected;
-        index = PTR_W'(u_store_fifo.u_entries.head_q + (PTR_W + 1)'(k));
-        if ((PTR_W + 1)'(k) >= stored_n) expected = ENTRY_FREE;
-        else if ((PTR_W + 1)'(k) < issued_n) expected = ENTRY_ISSUED;
-        else if ((PTR_W + 1)'(k) < confirmed_n) expected = ENTRY_CONFIRMED;
-        else expected = ENTRY_UNCONFIRMED;
-        assert (u_store_fifo.u_entries.state_q[index] == expected);
-        if ((PTR_W + 1)'(k) < stored_n) begin
-          assert (shadow_q[k].confirmed == ((PTR_W + 1)'(k) < confirmed_n));
-          assert (u_store_fifo.u_entries.word_q[index] == shadow_q[k].word);
-          assert (u_store_fifo.u_entries.data_q[index] == shadow_q[k].data);
-          assert (u_store_fifo.u_entries.strb_q[index] == shadow_q[k].strb);
-          assert (u_store_fifo.u_entries.epoch_q[index] == shadow_q[k].epoch);
-        end
-      end
-    end
-  end
-
-  // Unconfirmed stores carry live epochs, oldest first, and each epoch's
-  // count in the unit is its number of unconfirmed stores
+  // Unconfirmed stores carry live epochs, oldest first
   always_comb begin
     if (rst_ni) begin
       for (int k = 0; k < QUEUE; k++) begin
-        if (QIDX_W'(k) < shadow_n_q && !shadow_q[k].confirmed) begin
-          assert (2'(shadow_q[k].epoch - oldest) <= unconf_q);
+        if (QIDX_W'(k) < u_prop.shadow_n_q && !u_prop.shadow_q[k].confirmed) begin
+          assert (2'(u_prop.shadow_q[k].epoch - oldest) <= unconf_q);
           for (int j = k + 1; j < QUEUE; j++) begin
-            if (QIDX_W'(j) < shadow_n_q) begin
-              assert (!shadow_q[j].confirmed);
-              assert (2'(shadow_q[k].epoch - oldest) <= 2'(shadow_q[j].epoch - oldest));
+            if (QIDX_W'(j) < u_prop.shadow_n_q) begin
+              assert (!u_prop.shadow_q[j].confirmed);
+              assert (2'(u_prop.shadow_q[k].epoch - oldest) <= 2'(u_prop.shadow_q[j].epoch - oldest));
             end
           end
         end
       end
-      for (int e = 0; e < EPOCHS; e++) begin
-        automatic int unsigned count;
-        count = 0;
-        for (int k = 0; k < QUEUE; k++) begin
-          if (QIDX_W'(k) < shadow_n_q && !shadow_q[k].confirmed
-              && shadow_q[k].epoch == bya_epoch_id_t'(e))
-            count++;
-        end
-        assert (32'(u_store_fifo.u_entries.epoch_count_q[e]) == count);
-      end
     end
   end
 
-  // Write channels hold the store their pointer names
+  // Drain state of the property checker and the unit
   always_comb begin
     if (rst_ni) begin
-      if (aw_pending) begin
-        assert (u_store_fifo.u_drain.aw_word_q == aw_entry.word);
-      end
-      if (w_pending) begin
-        assert (u_store_fifo.u_drain.w_data_q == w_entry.data);
-        assert (u_store_fifo.u_drain.w_strb_q == w_entry.strb);
-      end
+      assert (32'(u_prop.writes_open_q) == 32'(u_prop.aw_ptr_q));
+      assert (u_prop.wait_q <= BOUND_W'(1));
       assert (!u_store_fifo.u_drain.b_ready_q || u_store_fifo.active_q);
-      assert (wait_q <= BOUND_W'(1));
       if (!u_store_fifo.active_q) begin
-        assert (shadow_n_q == '0 && wait_q == '0 && core_q == CORE_IDLE && reads_q == '0);
+        assert (u_prop.shadow_n_q == '0 && u_prop.wait_q == '0 && core_q == CORE_IDLE
+                && reads_q == '0);
       end
     end
   end
@@ -802,42 +676,6 @@ module bya_store_fifo_fv
     end
   end
 
-  // Byte ages: a byte is superseded exactly when a younger kept store wrote
-  // it, tagged with the oldest such store's epoch until that store is confirmed
-  always_comb begin
-    if (rst_ni && CHECK_FWD) begin
-      for (int k = 0; k < DEPTH; k++) begin
-        automatic logic [PTR_W-1:0] index;
-        index = PTR_W'(u_store_fifo.u_entries.head_q + (PTR_W + 1)'(k));
-        if (QIDX_W'(k) < shadow_n_q) begin
-          for (int b = 0; b < STRB_W; b++) begin
-            automatic logic          found;
-            automatic logic          younger_confirmed;
-            automatic bya_epoch_id_t younger_epoch;
-            found = 1'b0;
-            younger_confirmed = 1'b0;
-            younger_epoch = '0;
-            for (int j = k + 1; j < QUEUE; j++) begin
-              if (!found && QIDX_W'(j) < shadow_n_q && shadow_q[j].word == shadow_q[k].word
-                  && shadow_q[j].strb[b]) begin
-                found = 1'b1;
-                younger_confirmed = shadow_q[j].confirmed;
-                younger_epoch = shadow_q[j].epoch;
-              end
-            end
-            assert (u_store_fifo.u_entries.superseded_q[index][b] == found);
-            if (found) begin
-              assert (u_store_fifo.u_entries.final_q[index][b] == younger_confirmed);
-              if (!younger_confirmed) begin
-                assert (u_store_fifo.u_entries.superseder_q[index][b] == younger_epoch);
-              end
-            end
-          end
-        end
-      end
-    end
-  end
-
   // Load forwarding: lookup hits, forwarded byte and bus byte of the one
   // outstanding load against in-order memory
   logic             watch_load;
@@ -853,8 +691,8 @@ module bya_store_fifo_fv
   always_comb begin
     covered = 1'b0;
     for (int k = 0; k < QUEUE; k++) begin
-      if (QIDX_W'(k) < shadow_n_q && shadow_q[k].word == watch_word_q
-          && shadow_q[k].strb[watch_lane_q])
+      if (QIDX_W'(k) < u_prop.shadow_n_q && u_prop.shadow_q[k].word == watch_word_q
+          && u_prop.shadow_q[k].strb[watch_lane_q])
         covered = 1'b1;
     end
   end
@@ -917,12 +755,12 @@ module bya_store_fifo_fv
 
   always_comb begin
     if (rst_ni) begin
-      cover (w_fire && shadow_n_q == QIDX_W'(DEPTH));
+      cover (w_fire && u_prop.shadow_n_q == QIDX_W'(DEPTH));
       cover (b_fire && flush);
       cover (load_response && arch_q != memory_q && req_q.addr[ADDR_W-1:2] == watch_word_q);
       cover (load_response && store_then_load_q && arch_q != memory_q
              && req_q.addr[ADDR_W-1:2] == watch_word_q);
-      cover (aw_fire && rb_q == RB_RESTORE && shadow_n_q > 1);
+      cover (aw_fire && rb_q == RB_RESTORE && u_prop.shadow_n_q > 1);
     end
   end
 

@@ -38,15 +38,11 @@ module bya_store_fifo_chk
     input logic                                                            axi_awvalid_o,
     input logic                                                            axi_awready_i,
     input logic               [                    ADDR_W-1:0]             axi_awaddr_o,
-    input logic               [                           2:0]             axi_awprot_o,
-    input logic               [                           7:0]             axi_awlen_o,
     input logic               [                           2:0]             axi_awsize_o,
-    input logic               [                           1:0]             axi_awburst_o,
     input logic                                                            axi_wvalid_o,
     input logic                                                            axi_wready_i,
     input logic               [                    DATA_W-1:0]             axi_wdata_o,
     input logic               [                    STRB_W-1:0]             axi_wstrb_o,
-    input logic                                                            axi_wlast_o,
     input logic                                                            axi_bvalid_i,
     input logic                                                            axi_bready_o,
     input logic                                                            axi_arvalid_o,
@@ -153,13 +149,11 @@ module bya_store_fifo_chk
       axi_arsize_o
   ));
 
+  // Burst length, type, protection and WLAST are checked with the store
+  // order in the property checker
   a_aw_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_awvalid_o |-> axi_awlen_o == 8'd0 && axi_awburst_o == BURST_INCR &&
-      axi_awprot_o == 3'b000 && axi_awsize_o == 3'd2 && axi_awaddr_o[1:0] == 2'b00);
-
-  a_w_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wvalid_o |-> axi_wlast_o);
+      axi_awvalid_o |-> axi_awsize_o == 3'd2 && axi_awaddr_o[1:0] == 2'b00);
 
   a_ar_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -602,15 +596,11 @@ bind bya_store_fifo bya_store_fifo_chk #(
     .axi_awvalid_o          (axi_awvalid_o),
     .axi_awready_i          (axi_awready_i),
     .axi_awaddr_o           (axi_awaddr_o),
-    .axi_awprot_o           (axi_awprot_o),
-    .axi_awlen_o            (axi_awlen_o),
     .axi_awsize_o           (axi_awsize_o),
-    .axi_awburst_o          (axi_awburst_o),
     .axi_wvalid_o           (axi_wvalid_o),
     .axi_wready_i           (axi_wready_i),
     .axi_wdata_o            (axi_wdata_o),
     .axi_wstrb_o            (axi_wstrb_o),
-    .axi_wlast_o            (axi_wlast_o),
     .axi_bvalid_i           (axi_bvalid_i),
     .axi_bready_o           (axi_bready_o),
     .axi_arvalid_o          (axi_arvalid_o),

@@ -7,6 +7,7 @@ module bya_store_fifo_prop_chk
 #(
     parameter  int unsigned DEPTH       = STORE_FIFO_DEPTH,
     parameter  int unsigned DRAIN_BOUND = 8,
+    parameter  bit          LOAD_CHECKS = 1'b1,
     localparam int unsigned PTR_W       = $clog2(DEPTH),
     localparam int unsigned WORD_W      = ADDR_W - 2,
     localparam int unsigned EPOCHS      = 2 ** EPOCH_ID_W,
@@ -333,6 +334,7 @@ module bya_store_fifo_prop_chk
   // ==========================================================================
   // Properties
   // ==========================================================================
+  // Each is one expression, so that the proof harness can prove them too
   a_entries_match_shadow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) entries_match);
 
@@ -359,24 +361,29 @@ module bya_store_fifo_prop_chk
 
   a_aw_confirmed_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_fire |-> aw_ptr_q < shadow_n_q && shadow_q[aw_ptr_q].confirmed
-                               && axi_awaddr_o[ADDR_W-1:2] == shadow_q[aw_ptr_q].word);
+                   !aw_fire || (aw_ptr_q < shadow_n_q && shadow_q[aw_ptr_q].confirmed
+                                && axi_awaddr_o[ADDR_W-1:2] == shadow_q[aw_ptr_q].word));
+
+  // Bytes of the W beat
+  logic [DATA_W-1:0] w_mask;
+
+  always_comb begin
+    for (int unsigned b = 0; b < STRB_W; b++) w_mask[8*b+:8] = {8{axi_wstrb_o[b]}};
+  end
 
   a_w_confirmed_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   w_fire |-> w_ptr_q < shadow_n_q && shadow_q[w_ptr_q].confirmed
-                              && axi_wstrb_o == shadow_q[w_ptr_q].strb
-                              && ((axi_wdata_o ^ shadow_q[w_ptr_q].data)
-                                  & {{8{axi_wstrb_o[3]}}, {8{axi_wstrb_o[2]}},
-                                     {8{axi_wstrb_o[1]}}, {8{axi_wstrb_o[0]}}}) == '0);
+                   !w_fire || (w_ptr_q < shadow_n_q && shadow_q[w_ptr_q].confirmed
+                               && axi_wstrb_o == shadow_q[w_ptr_q].strb
+                               && ((axi_wdata_o ^ shadow_q[w_ptr_q].data) & w_mask) == '0));
 
   a_aw_single_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_awvalid_o |-> axi_awlen_o == '0 && axi_awburst_o == 2'b01
-                                     && axi_awprot_o == '0);
+                   !axi_awvalid_o || (axi_awlen_o == '0 && axi_awburst_o == 2'b01
+                                      && axi_awprot_o == '0));
 
   a_w_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wvalid_o |-> axi_wlast_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !axi_wvalid_o || axi_wlast_o);
 
   a_store_entries_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(shadow_n_q) <= DEPTH);
@@ -384,56 +391,17 @@ module bya_store_fifo_prop_chk
   a_drain_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q != BOUND_W'(DRAIN_BOUND));
 
-  a_response_has_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_fire && !flush |-> pending_q || load_fire);
+  // The proof harness checks loads against in-order memory instead
+  if (LOAD_CHECKS) begin : g_load
+    a_response_has_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !rsp_fire || flush || pending_q || load_fire);
 
-  a_forwarded_bytes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_fire && !flush && (pending_q || load_fire) && open_load
-                   && !mem_stg_bundle_d_o.data_rsp_err
-                   |-> ((mem_stg_bundle_d_o.data_rsp_data ^ open_data) & open_mask) == '0);
+    a_forwarded_bytes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(rsp_fire && !flush && (pending_q || load_fire) && open_load
+                       && !mem_stg_bundle_d_o.data_rsp_err)
+                     || ((mem_stg_bundle_d_o.data_rsp_data ^ open_data) & open_mask) == '0);
+  end
 
 endmodule
-
-bind bya_store_fifo bya_store_fifo_prop_chk #(
-    .DEPTH(DEPTH)
-) u_store_fifo_prop_chk (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cfg_i              (cfg_i),
-    .pri_mem_commit_i   (pri_mem_commit_i),
-    .pri_mem_data_req_i (pri_mem_data_req_i),
-    .pri_mem_core_in_i  (pri_mem_core_in_i),
-    .sync_mem_epoch_q_i (sync_mem_epoch_q_i),
-    .sig_mem_confirm_q_i(sig_mem_confirm_q_i),
-    .rcv_mem_ctl_q_i    (rcv_mem_ctl_q_i),
-    .mem_stg_bundle_d_o (mem_stg_bundle_d_o),
-    .axi_awvalid_o      (axi_awvalid_o),
-    .axi_awready_i      (axi_awready_i),
-    .axi_awaddr_o       (axi_awaddr_o),
-    .axi_awprot_o       (axi_awprot_o),
-    .axi_awlen_o        (axi_awlen_o),
-    .axi_awburst_o      (axi_awburst_o),
-    .axi_wvalid_o       (axi_wvalid_o),
-    .axi_wready_i       (axi_wready_i),
-    .axi_wdata_o        (axi_wdata_o),
-    .axi_wstrb_o        (axi_wstrb_o),
-    .axi_wlast_o        (axi_wlast_o),
-    .axi_bvalid_i       (axi_bvalid_i),
-    .axi_bready_o       (axi_bready_o),
-    .head_q             (u_entries.head_q),
-    .drain_q            (u_entries.drain_q),
-    .confirm_q          (u_entries.confirm_q),
-    .tail_q             (u_entries.tail_q),
-    .epoch_count_q      (u_entries.epoch_count_q),
-    .entry_state        ((2 * DEPTH)'(u_entries.state_q)),
-    .entry_word         (u_entries.word_q),
-    .entry_data         (u_entries.data_q),
-    .entry_strb         (u_entries.strb_q),
-    .entry_epoch        (u_entries.epoch_q),
-    .superseded_q       (u_entries.superseded_q),
-    .final_q            (u_entries.final_q),
-    .superseder_q       (u_entries.superseder_q),
-    .reserved_q         (reserved_q),
-    .write_count_q      (u_drain.outstanding_q)
-);

@@ -185,8 +185,9 @@ precondition. It stands in the README's known issues.
 a bounded proof with its depth or a cover with its depth. Only a run that
 ends in PASS counts. An error, a failed assertion, an unknown result and a
 time-out (1,200 s a task by default) each fail the target. The results of
-the last run, with four tasks at a time (``FORMAL_JOBS=4``), are listed in
-the following table. The whole run took 3 minutes 47 seconds.
+the last run, with two tasks at a time (``FORMAL_JOBS=2``) on a machine
+shared with other builds, are listed in the following table. The whole run
+took 11 minutes 13 seconds.
 
 .. table:: Formal tasks (make formal)
 
@@ -195,32 +196,42 @@ the following table. The whole run took 3 minutes 47 seconds.
    ============== =========== ============================== ============= ==============
    stagger line   d1          Primary register, checker      Full proof    Proved, 2 s
                               bundle delayed by D, halt
-   stagger line   d2          Same, D = 2                    Full proof    Proved, 7 s
-   stagger line   d3          Same, D = 3                    Full proof    Proved, 13 s
-   store FIFO     order       Store order on AXI, only       Full proof    Proved, 12 s
+   stagger line   d2          Same, D = 2                    Full proof    Proved, 27 s
+   stagger line   d3          Same, D = 3                    Full proof    Proved, 53 s
+   store FIFO     order       Store order on AXI, only       Full proof    Proved, 71 s
                               confirmed stores, each once,
                               drain bound
-   store FIFO     fwd         Forwarded load data equals     Full proof    Proved, 28 s
+   store FIFO     fwd         Forwarded load data equals     Full proof    Proved, 70 s
                               in-order memory
-   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 21 s
-   replay log     replay      Replay once and in order,      Full proof    Proved, 213 s
+   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 37 s
+   replay log     replay      Replay once and in order,      Full proof    Proved, 544 s
                               differences recovered
-   replay log     reach       Three reachability covers      Cover, 30     Reached, 23 s
+   replay log     reach       Three reachability covers      Cover, 30     Reached, 102 s
    ============== =========== ============================== ============= ==============
 
-The stagger line proofs are made at a line of four entries by PDR. The
-store FIFO and replay log harnesses use four-entry FIFOs. The two store FIFO
+The stagger line proofs are made at a line of four entries by PDR. The store
+FIFO and replay log harnesses use four-entry FIFOs. The two store FIFO
 proofs are 2-induction (smtbmc with bitwuzla) with strengthening invariants
-in the harness that tie the shadow model to the unit's pointers, entries and
-epoch counts, byte ages and superseded bits, write channels, request state,
-read queue and forwarding pipeline. The forwarding task assumes the order
-properties, which the order task proves. The invariants that hold in the
-unit's real use (entries against the shadow, epoch counts, byte ages, the
-reserved slot and the write channels) also run as assertions of the store
-FIFO's property checker in every simulation. Planted faults on copies
-(draining up to the tail instead of the confirmed boundary, and dropping the
-set of a superseded bit) fail the bounded check at depth 12, and the first
-one leaves the induction undecided, which fails the target.
+that tie the shadow model to the unit's pointers, entries and epoch counts,
+byte ages and superseded bits, write channels, request state, read queue and
+forwarding pipeline. The harness places the store FIFO's property checker,
+which keeps the shadow of committed stores, so the store-side properties
+that both need are written once and proved as the simulations run them.
+These are the write order and confirmation, single beats and WLAST, drain
+progress, and the invariants that hold in the unit's real use (entries
+against the shadow, epoch counts, byte ages, the reserved slot and the write
+channels). Each is one expression, the form that the proof tools accept, and
+both tasks prove them. The checker's two load properties are switched off in
+the proof (``LOAD_CHECKS``), because the harness checks loads against
+in-order memory at a watched byte instead. The invariants on the request
+state, read queue and forwarding pipeline stay in the harness.
+
+Planted faults on copies (draining up to the tail instead of the confirmed
+boundary, and dropping the set of a superseded bit) fail the bounded check
+at depth 12, and the first one leaves the induction undecided, which fails
+the target. With the checker placed in the harness, the second fault was
+planted again on a copy, whose order task was changed to a 12-step bounded
+run. It failed at step 10 on the checker's byte-age assertion.
 
 3.2 Replay log proof
 --------------------
@@ -243,8 +254,9 @@ the induction undecided.
 
 Every proven property is also written as concurrent SVA in a property
 checker in ``rtl/chk/``, which is bound in the top-level bench and runs in
-every test on Verilator and on the simulator. The pairs are given in the
-following table.
+every test on Verilator and on the simulator. The store FIFO harness places
+that checker itself, so its store-side rows below name one assertion that is
+both proved and simulated. The pairs are given in the following table.
 
 .. table:: Proven properties and their assertions
 
@@ -325,8 +337,8 @@ and the harness asserts that each pair of CRC inputs is equal in every
 cycle, so a mutant that changes them ends undecided. The harness of the replay
 stage leaves every input free. eqy was tried on M01 in the first round, and
 its per-bit partitions of the stagger line had not finished after five
-minutes. The team's equivalence checker compares a netlist with its RTL and
-was not tried on two RTL versions.
+minutes. The equivalence checker compares a synthesized netlist with RTL
+and is not used for the rows.
 
 On the merged RTL, ``make mutants-locate`` found 20 rows moved and four
 lines gone. The lint clean-up rewrote the lines of M04 and M29 without
@@ -375,6 +387,30 @@ only when the age trigger is already due, since a core commits at most one
 beat a cycle. Planted faults that are not equivalent were found by the same
 harnesses in a few seconds, and rows run without their invariants end
 undecided, so the proofs are not vacuous.
+
+Each core's capture registers, pending request folds and CRC were moved into
+a submodule of the signature unit, ``bya_signature_core``, which the unit
+places for the primary and for the checker. The rewritten unit must equal
+the released one cycle for cycle. ``tools/equiv_rtl.sh signature c8f9f87``
+synthesizes it with its stages, writes the reference from the RTL of the
+released commit and runs the equivalence checker. It proved the two equal
+(exit 0) in 52 s, with the registers matched by the checker rather than
+paired by name and the reference free to start in whatever state matches.
+The same job, with M05's fault planted in a copy of the released RTL, ended
+not equivalent (exit 1).
+
+The rewrite moved M05's line, and the row now carries the primary's restart
+condition in ``rtl/bya_signature.sv`` with the same fault.
+``dv/mutants/run.sh M05``, the step that ``make mutants`` runs for a row,
+built the mutant with Verilator, and smoke_alu (seed 1) killed it through
+the signature monitor. Its baseline was the top-level Verilator run of
+``make test`` on the same RTL, in which every test passed, instead of a run
+of its own. The miter harnesses now give both copies one port list. Their
+four rows were proved equivalent again by ``dv/mutants/equiv_miter.sh``,
+which ``make mutants`` runs, in 53 s (M06), 38 s (M10), 45 s (M11) and 67 s
+(M23) on a loaded machine. Killed rows of the same three harnesses (M08, M09
+and M31) ended undecided in 10 to 28 s, so the new harnesses do not prove a
+fault equivalent.
 
 5 Continuous integration
 ========================

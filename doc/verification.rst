@@ -408,11 +408,11 @@ the signature monitor. Its baseline was the top-level Verilator run of
 of its own. M07 (the CRC step) and M08 (the signature compare), whose lines
 kept their text, were run the same way and killed by the same test. The
 miter harnesses now give both copies one port list. Their four rows were
-proved equivalent again by ``dv/mutants/equiv_miter.sh``, which ``make
-mutants`` runs, in 53 s (M06), 38 s (M10), 45 s (M11) and 67 s (M23) on a
-loaded machine. Killed rows of the same three harnesses (M08, M09 and M31)
-ended undecided in 10 to 28 s, so the new harnesses do not prove a fault
-equivalent.
+proved equivalent again by ``dv/mutants/equiv_miter.sh``, which
+``make mutants`` runs, in 53 s (M06), 38 s (M10), 45 s (M11) and 67 s (M23)
+on a loaded machine. Killed rows of the same three harnesses (M08, M09 and
+M31) ended undecided in 10 to 28 s, so the new harnesses do not prove a
+fault equivalent.
 
 5 Continuous integration
 ========================

@@ -280,6 +280,10 @@ module bya_axi_mem_model
     return low + ($urandom % (high - low + 1));
   endfunction
 
+  // A draw is taken as a statement of its own, never as an operand of && or
+  // ?:. Verilator evaluated such an operand every cycle in the test build and
+  // only behind a true left side in the coverage build, so the shared random
+  // sequence, and every later latency and ready, differed between the two.
   function automatic logic chance(int unsigned percent);
     return ($urandom % 100) < percent;
   endfunction
@@ -289,6 +293,7 @@ module bya_axi_mem_model
     logic [1:0] resp;
     int unsigned latency;
     logic showing;
+    logic response_chance;
     write_record_t record;
     if (!rst_ni) begin
       pending_aw.delete();
@@ -364,7 +369,8 @@ module bya_axi_mem_model
         showing = 1'b0;
       end
       if (!showing) begin
-        if (read_queue.size() != 0 && read_queue[0].due <= cycle_i && chance(valid_percent)) begin
+        response_chance = chance(valid_percent);
+        if (read_queue.size() != 0 && read_queue[0].due <= cycle_i && response_chance) begin
           rvalid_o <= 1'b1;
           rdata_o  <= read_queue[0].data;
           rresp_o  <= read_queue[0].resp;
@@ -381,7 +387,8 @@ module bya_axi_mem_model
         showing = 1'b0;
       end
       if (!showing) begin
-        if (write_queue.size() != 0 && write_queue[0].due <= cycle_i && chance(valid_percent)) begin
+        response_chance = chance(valid_percent);
+        if (write_queue.size() != 0 && write_queue[0].due <= cycle_i && response_chance) begin
           bvalid_o <= 1'b1;
           bresp_o  <= write_queue[0].resp;
         end else begin

@@ -456,6 +456,7 @@ module bya_tb;
     test_done = 1'b1;
     u_ref.summary();
     monitor_summary();
+    digest_report();
     if (total_errors() == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s", test_name);
     $finish;
@@ -517,7 +518,11 @@ module bya_tb;
       model_wait_cycles <= 0;
     end else begin
       logic [IRQ_W-1:0] next;
+      int unsigned      roll;
       next = irq;
+
+      // Drawn every cycle, as in the memory model
+      roll = $urandom % 1000;
       if (irq_request_count != irq_request_seen) begin
         next |= irq_request;
         irq_request_seen <= irq_request_count;
@@ -537,7 +542,7 @@ module bya_tb;
         model_wait_cycles <= 0;
       end
       if (use_model && irq != '0 && pri_commit.valid && pri_commit.last) next = '0;
-      if (irq_random_percent != 0 && pri_rst_n && ($urandom % 1000) < irq_random_percent) begin
+      if (irq_random_percent != 0 && pri_rst_n && roll < irq_random_percent) begin
         next |= 3'(1 << ($urandom % 3));
       end
       if (pri_commit.valid && pri_commit.last && pri_commit.trap && pri_commit.interrupt) begin
@@ -674,6 +679,75 @@ module bya_tb;
       if (safe_state && safe_state_cycle < 0) safe_state_cycle = longint'(cycle);
     end
   end
+
+  // ==========================================================================
+  // Port digest
+  // ==========================================================================
+  // Running hashes of what the ports carried, each record with its cycle. A
+  // race in the testbench shows as a digest that differs between two builds
+  // of the same test and seed. +DIGEST_TRACE prints every record.
+  typedef struct {
+    longint unsigned hash;
+    int unsigned     count;
+  } digest_t;
+
+  localparam longint unsigned DIGEST_BASIS = 64'hCBF2_9CE4_8422_2325;
+  localparam longint unsigned DIGEST_PRIME = 64'h0000_0100_0000_01B3;
+
+  digest_t digest_writes;
+  digest_t digest_reads;
+  digest_t digest_pri;
+  digest_t digest_chk;
+  digest_t digest_apb;
+  bit      digest_trace;
+
+  initial begin
+    digest_trace  = $test$plusargs("DIGEST_TRACE");
+    digest_writes = '{DIGEST_BASIS, 0};
+    digest_reads  = '{DIGEST_BASIS, 0};
+    digest_pri    = '{DIGEST_BASIS, 0};
+    digest_chk    = '{DIGEST_BASIS, 0};
+    digest_apb    = '{DIGEST_BASIS, 0};
+  end
+
+  function automatic digest_t digest_add(digest_t digest, string kind, logic [191:0] record);
+    if (digest_trace) $display("DIGEST_TRACE %0d %s %0h", cycle, kind, record);
+    digest.hash = (digest.hash ^ cycle) * DIGEST_PRIME;
+    for (int i = 0; i < 3; i++) begin
+      digest.hash = (digest.hash ^ record[64*i+:64]) * DIGEST_PRIME;
+      digest.hash ^= digest.hash >> 29;
+    end
+    digest.count++;
+    return digest;
+  endfunction
+
+  // Sampled at the falling edge, where every port is settled
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (axi_awvalid && axi_awready) begin
+        digest_writes = digest_add(digest_writes, "aw", 192'(axi_awaddr));
+      end
+      if (axi_wvalid && axi_wready) begin
+        digest_writes = digest_add(digest_writes, "w", 192'({axi_wdata, axi_wstrb}));
+      end
+      if (axi_arvalid && axi_arready) begin
+        digest_reads = digest_add(digest_reads, "ar", 192'({axi_arprot, axi_araddr}));
+      end
+      if (pri_commit.valid) digest_pri = digest_add(digest_pri, "pri", 192'(pri_commit));
+      if (chk_commit.valid) digest_chk = digest_add(digest_chk, "chk", 192'(chk_commit));
+      if (apb_psel && apb_penable && apb_pready) begin
+        digest_apb = digest_add(digest_apb, "apb", 192'({apb_pslverr, apb_prdata, apb_pwrite,
+                                                        apb_pstrb, apb_pwdata, apb_paddr}));
+      end
+    end
+  end
+
+  function automatic void digest_report();
+    $display("DIGEST %s %0d writes %0d %016x reads %0d %016x pri %0d %016x chk %0d %016x apb %0d %016x",
+             test_name, seed, digest_writes.count, digest_writes.hash, digest_reads.count,
+             digest_reads.hash, digest_pri.count, digest_pri.hash, digest_chk.count,
+             digest_chk.hash, digest_apb.count, digest_apb.hash);
+  endfunction
 
   // ==========================================================================
   // Test environment

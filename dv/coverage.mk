@@ -11,13 +11,14 @@ COV_WAIVERS     := dv/coverage_waivers.txt
 COV_RTL_PREFIX  := rtl/
 COV_SKIP_PREFIX := rtl/chk/
 VERILATOR_COV   ?= verilator_coverage
+DIGEST_LOGS     ?= $(BUILD)/logs/top_vl
 
 # Verilator 5.052 has no separate branch switch: --coverage-line records
 # every if, else, case item and ?: arm as a branch point of its own.
 COV_BUILD_FLAGS  = $(VL_BUILD_FLAGS) --coverage-line
 COV_RUN_FLAGS    = $(VL_RUN_FLAGS) +verilator+coverage+file+$(COV_DIR)/dat/$(1)/{test}_{seed}.dat
 
-.PHONY: coverage coverage-build coverage-points
+.PHONY: coverage coverage-build coverage-points coverage-digests
 
 # ============================================================================
 # Build
@@ -81,11 +82,17 @@ coverage: coverage-build $(TOP_TESTS)
 	  $(COV_SKIP_PREFIX) $(COV_MIN) | tee $(COV_DIR)/summary.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
 	python3 -c "$$COVER_POINT_SUMMARY" $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top $(COV_WAIVERS) \
 	  | tee $(COV_DIR)/cover_points.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
+	python3 -c "$$DIGEST_COMPARE" $(TOP_TESTS) $(DIGEST_LOGS) $(COV_DIR)/logs/top \
+	  | tee $(COV_DIR)/digests.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
 	exit $$rc
 
 # Cover points of the test plan alone, from the logs of the last run
 coverage-points:
 	@python3 -c "$$COVER_POINT_SUMMARY" $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top $(COV_WAIVERS)
+
+# Port digests of the last coverage run against the test build's logs
+coverage-digests: $(TOP_TESTS)
+	@python3 -c "$$DIGEST_COMPARE" $(TOP_TESTS) $(DIGEST_LOGS) $(COV_DIR)/logs/top
 
 # ----------------------------------------------------------------------------
 # Summary of the lcov data, RTL files only
@@ -246,5 +253,56 @@ print("cover points: %s" % ("FAIL" if problems else "PASS"))
 sys.exit(1 if problems else 0)
 endef
 export COVER_POINT_SUMMARY
+
+# ----------------------------------------------------------------------------
+# Port digests of the coverage build against the test build
+# ----------------------------------------------------------------------------
+# Coverage counters must not change what a run does, so every top-level run
+# prints the same DIGEST line in both builds. A missing log or line fails,
+# so make test must have run the lists in the same build folder first.
+define DIGEST_COMPARE
+import os, re, sys
+
+tests, reference_dir, coverage_dir = sys.argv[1:4]
+runs = []
+for text in open(tests):
+    fields = text.split()
+    if fields and not fields[0].startswith("#"):
+        runs.append((fields[0], fields[1] if len(fields) > 1 else "1"))
+
+def digest(directory, test, seed):
+    path = os.path.join(directory, "%s_%s.log" % (test, seed))
+    if not os.path.exists(path):
+        return None, "%s is missing" % path
+    lines = [line.strip() for line in open(path, errors="replace") if line.startswith("DIGEST ")]
+    if len(lines) != 1:
+        return None, "%s holds %d DIGEST lines" % (path, len(lines))
+    fields = lines[0].split()
+    pattern = " ".join(r"%s \d+ [0-9a-f]{16}" % name for name in ("writes", "reads", "pri", "chk", "apb"))
+    if fields[1:3] != [test, seed] or not re.fullmatch(pattern, " ".join(fields[3:])):
+        return None, "%s: DIGEST line not understood: %s" % (path, lines[0])
+    return lines[0], None
+
+problems = []
+for test, seed in runs:
+    reference, problem = digest(reference_dir, test, seed)
+    if problem:
+        problems.append(problem)
+        continue
+    measured, problem = digest(coverage_dir, test, seed)
+    if problem:
+        problems.append(problem)
+    elif measured != reference:
+        problems.append("%s seed %s differs from the test build\n    test:     %s\n    coverage: %s" %
+                        (test, seed, reference, measured))
+if not runs:
+    problems.append("%s lists no test" % tests)
+for problem in problems:
+    print("digest: " + problem)
+print("digest: %d of %d top-level runs match the test build" % (max(len(runs) - len(problems), 0), len(runs)))
+print("digest: %s" % ("FAIL" if problems else "PASS"))
+sys.exit(1 if problems else 0)
+endef
+export DIGEST_COMPARE
 
 .DEFAULT_GOAL := $(COV_SAVED_GOAL)

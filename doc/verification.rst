@@ -48,10 +48,9 @@ of lines or of branches. Every excluded line is listed in
 matches a coverage point fails the target.
 
 The figures of the last run are given in the following table. That run
-merged the 317 passing top-level tests and the 75 unit tests of the sync
-controller and the store FIFO. One top-level test failed in the coverage
-build and was left out of the merge (section 2.3). The package files hold
-no counted line of their own.
+merged all 318 top-level tests, which passed, and the 75 unit tests of the
+sync controller and the store FIFO. The package files hold no counted line
+of their own.
 
 .. table:: Line and branch coverage (make coverage)
 
@@ -69,14 +68,14 @@ no counted line of their own.
    bya_stagger.sv                  54/54        20/20        2
    bya_state_ckpt.sv               79/79        51/51        6
    bya_state_ckpt_restore.sv       65/65        30/31        0
-   bya_store_fifo.sv               124/124      167/167      0
+   bya_store_fifo.sv               122/122      165/165      0
    bya_store_fifo_drain.sv         25/25        31/31        0
    bya_store_fifo_entries.sv       80/80        100/100      0
    bya_store_fifo_fwd.sv           17/17        19/19        0
    bya_store_fifo_read.sv          58/58        81/81        0
    bya_sync_ctrl.sv                184/184      222/222      0
    macro/fakeram_256x128.sv        6/6          4/4          0
-   Total                           1406/1408    972/973      55
+   Total                           1404/1406    970/971      55
    Total, per cent                 99.9 %       99.9 %
    =============================== ============ ============ ========
 
@@ -125,7 +124,7 @@ listed in the following table.
    replay_difference                 A replay ends at a difference
    ================================= =============================================================
 
-In the last run 94 of the 99 points were hit. Every point of the
+In the last run 96 of the 99 points were hit. Every point of the
 speculative-read window, the checked reads and the replay differences is
 hit, with their registers (SPEC_BASE, SPEC_MASK, their active copies and
 REPLAY_DIFFS). Three points cannot be reached by any legal stimulus. They
@@ -157,22 +156,66 @@ accepts a log high-water close while the largest count it allows has reached
 where the smallest count reaches 192. In ``log_spec_fill_d8`` and
 ``log_spec_fill_d32`` every high-water close came in the cycle the smallest
 count reached 192 (``make test``). The last run
-of ``make coverage`` hit 96 of the 99 points, with the three above waived.
+of ``make coverage`` hit 96 of the 99 points over 318 passing top-level
+runs, with the three above waived.
 
 2.3 Failing tests
 -----------------
 
 No top-level, unit or core-model smoke test failed in the last full run of
 the lists on Verilator and on the simulator (``make test``), and the
-known-failures list is empty. In the coverage build, which runs some seeds
-a few cycles apart from the test build, one top-level test failed in the
-last run of ``make coverage``. An earlier run also failed
-``apply_interval_traffic`` seed 2 there, which judged a read requested in
-the cycle of an apply's release as a held read, and the testbench has since
-been corrected. ``probe_checker_fault_in_replay`` needs a
-window of a few cycles in which recovery has ended and replay still runs,
-and in that build the window does not occur, so the test fails its own
-precondition. It stands in the README's known issues.
+known-failures list is empty. No test failed in the last run of
+``make coverage`` either. An earlier run of the coverage build failed
+``apply_interval_traffic`` seed 2, which judged a read requested in the
+cycle of an apply's release as a held read, and the testbench has since
+been corrected.
+
+The coverage build used to run some seeds a few cycles apart from the test
+build, and ``probe_checker_fault_in_replay`` then missed the window in
+which it places its second fault. The AXI memory model took its R and B
+valid chances as the last operand of ``&&``. Verilator drew them every
+cycle in the test build and only behind a due response in the coverage
+build, so the random sequence that sets every later latency and ready
+parted after the first due response. The draws are now statements of
+their own, which keeps the test build's sequence in both builds.
+
+2.4 Port digests
+----------------
+
+Coverage counters must not change what a run does. Every top-level run
+therefore ends with one ``DIGEST`` line, which gives the test, the seed and,
+for each stream of the following table, the count of records and a 64-bit
+running hash of them. Every record is hashed together with its cycle number,
+and the records are sampled at the falling clock edge.
+
+.. table:: Streams of the DIGEST line
+
+   ======== ===============================================================
+   Stream   Record
+   ======== ===============================================================
+   writes   AW address, and W data with strobes, at each handshake
+   reads    AR address and protection at each handshake
+   pri      Every primary commit beat
+   chk      Every checker commit beat
+   apb      Every completed APB access, with its read data and PSLVERR
+   ======== ===============================================================
+
+``make coverage`` compares the line of every top-level run with the line of
+the same test and seed in the Verilator logs of ``make test``, and fails on
+a difference, a missing log or a missing or unparsed line. ``make test``
+must therefore run first in the same build folder. ``make coverage-digests``
+repeats the comparison on the logs of the last runs. The plusarg
+``+DIGEST_TRACE`` prints every hashed record, so that two logs can be
+compared record by record.
+
+In the last run of ``make coverage`` the lines of all 318 top-level runs
+matched those of the test build.
+
+The memory model, the random interrupt source and the tests' own draws
+still take from one random sequence. Where two of them draw at the same
+clock edge, the order of the draws is the simulator's. Both Verilator
+builds order them alike, and a build that orders them differently fails the
+comparison.
 
 3 Formal proofs
 ===============

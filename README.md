@@ -154,8 +154,9 @@ Verification figures (details in Biya-DCLS Verification Results):
 | Check | Result | Make target |
 |---|---|---|
 | Test lists, Verilator and simulator | 318 top-level, 75 unit and 21 core-model smoke tests, all passing on both | `make test` |
-| Line and branch coverage of rtl/ | 99.9 % lines (1406/1408), 99.9 % branches (972/973), 55 points waived with reasons, against 90 % | `make coverage` |
-| Cover points of the test plan | 96 of 99 hit over 317 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
+| Line and branch coverage of rtl/ | 99.9 % lines (1404/1406), 99.9 % branches (970/971), 55 points waived with reasons, against 90 % | `make coverage` |
+| Cover points of the test plan | 96 of 99 hit over 318 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
+| Port digests, coverage build against test build | 318 of 318 top-level runs identical | `make coverage` |
 | Stagger line exact delay, D = 1, 2, 3 | proved (unbounded) | `make formal` |
 | Store FIFO write order, no unconfirmed store on AXI, none lost or duplicated | proved (unbounded, 2-induction) | `make formal` |
 | Store FIFO forwarding equals in-order memory | proved (unbounded, 2-induction) | `make formal` |
@@ -175,7 +176,7 @@ behaviour, each with its reason.
 |---|---|
 | Cover points out of reach | `replay_log_full`, `close_forced_devload_log` and `close_forced_store_wait` are waived in dv/coverage_waivers.txt, because the high-water marks of 48 store entries and 192 log entries close every non-empty epoch before a full FIFO or log can hold a request. |
 | Close checker and the log's occupancy | No port shows the cycle in which an epoch is confirmed, so the close checker counts the replay log's entries as a range. A log high-water close is accepted while the largest possible count has reached 192 entries and required once the smallest has. |
-| Timing of one probe in the coverage build | probe_checker_fault_in_replay needs a window of a few cycles in which recovery has ended while replay still runs, and it places its second fault there. In the coverage build the same seed runs four cycles apart from the test build, the window does not occur and the test fails its own precondition (`make coverage`, where it is left out of the merge). It passes in `make test` on both simulators. Why the two builds differ by a few cycles was not found. |
+| Order of random draws | The AXI memory model, the random interrupt source and the tests draw from one random sequence. Where two of them draw at the same clock edge the simulator sets their order, so an edit of the testbench can change the stimulus of the random tests. Both Verilator builds order them alike, which `make coverage` checks by the port digests of every top-level run. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
 | Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |

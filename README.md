@@ -142,12 +142,17 @@ Sign-off figures (details in Biya-DCLS Synthesis and Layout, section 4):
 
 | Check | Result | Make target |
 |---|---|---|
-| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 111,532 cells, 26,396 registers, 18,385.7 um2; worst slack +80 ps by the layout estimate, +56.2 ps by ideal clocks | `make synth` |
-| Forwarding lookup, stage 1 / stage 2, ideal clocks | +333.6 ps / +1,241.5 ps | `make synth` |
-| Replay log full flag, ideal clocks | +257.5 ps | `make synth` |
-| Layout of the seven units at the WC and BC corners | every net routed, 0 router DRC violations, worst setup +211.94 ps (WC), worst hold +7.78 ps (BC) | `make pnr` |
-| Routed netlists against their RTL | all seven equivalent | `make equiv` |
-| Synthesized netlist of the whole block | rb_devread_late passes; every control output known after reset from X | `make gls` |
+| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 111,662 cells, 26,396 registers, 18,376.5 um2; worst slack +104 ps by the layout estimate, +101.3 ps by ideal clocks | `make synth` |
+| Forwarding lookup, stage 1 / stage 2, ideal clocks | +295.3 ps / +1,247.0 ps | `make synth` |
+| Replay log full flag, ideal clocks | +165.0 ps | `make synth` |
+| Layout of the seven units at the WC and BC corners | every net routed, 0 router DRC violations, worst setup +173.67 ps (WC, replay log), worst hold +7.78 ps (BC, store FIFO) | `make pnr` (run unit by unit as `make pnr-unit-<unit>`) |
+| Routed netlists against their RTL | all seven equivalent | `make equiv` (run unit by unit as `make equiv-unit`) |
+| Synthesized netlist of the whole block | rb_devread_late passes, and every control output is known after reset from X | `make gls` |
+
+Every unit was laid out again from the current RTL. The whole-block synthesis
+figures and the replay log's layout moved with the last changes to the RTL,
+and the other six units gave their earlier figures exactly. Both changes are
+given in Biya-DCLS Synthesis and Layout, section 4.
 
 Verification figures (details in Biya-DCLS Verification Results):
 

@@ -182,6 +182,7 @@ behaviour, each with its reason.
 | Close checker and the log's occupancy | No port shows the cycle in which an epoch is confirmed, so the close checker counts the replay log's entries as a range. A log high-water close is accepted while the largest possible count has reached 192 entries and required once the smallest has. |
 | Timing of one probe in the coverage build | probe_checker_fault_in_replay needs a window of a few cycles in which recovery has ended while replay still runs, and it places its second fault there. In the coverage build the same seed runs four cycles apart from the test build, the window does not occur and the test fails its own precondition (`make coverage`, where it is left out of the merge). It passes in `make test` on both simulators. Why the two builds differ by a few cycles was not found. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
+| Unit synthesis margin before layout | Each unit is synthesized before its layout, and a unit that misses the clock by the synthesis layout estimate is stopped there. The state checkpoint passes this step by 2 ps and the replay log by 1 ps (`make pnr-unit-state_ckpt`, `make pnr-unit-replay_log`), although both meet the clock after layout by more than 170 ps, so a small change on their worst paths can stop their layout. |
 | Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
 | Interrupt lines in replay | Recorded lines stop at the trap's commit, so a handler that reads `mip` can see a different value in replay. |

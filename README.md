@@ -149,10 +149,11 @@ Sign-off figures (details in Biya-DCLS Synthesis and Layout, section 4):
 | Routed netlists against their RTL | all seven equivalent | `make equiv` (run unit by unit as `make equiv-unit`) |
 | Synthesized netlist of the whole block | rb_devread_late passes, and every control output is known after reset from X | `make gls` |
 
-Every unit was laid out again from the current RTL. The whole-block synthesis
-figures and the replay log's layout moved with the last changes to the RTL,
-and the other six units gave their earlier figures exactly. Both changes are
-given in Biya-DCLS Synthesis and Layout, section 4.
+Every unit was laid out again from the current RTL, with the signature unit
+in its per-core submodules. The whole-block synthesis figures and the layouts
+of the replay log and the signature unit moved with the last changes to the
+RTL, and the other five units gave their earlier figures exactly. The changes
+are given in Biya-DCLS Synthesis and Layout, section 4.
 
 Verification figures (details in Biya-DCLS Verification Results):
 

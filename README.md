@@ -146,14 +146,14 @@ Sign-off figures (details in Biya-DCLS Synthesis and Layout, section 4):
 | Forwarding lookup, stage 1 / stage 2, ideal clocks | +295.3 ps / +1,247.0 ps | `make synth` |
 | Replay log full flag, ideal clocks | +165.0 ps | `make synth` |
 | Layout of the seven units at the WC and BC corners | every net routed, 0 router DRC violations, worst setup +173.67 ps (WC, replay log), worst hold +7.78 ps (BC, store FIFO) | `make pnr` (run unit by unit as `make pnr-unit-<unit>`) |
-| Routed netlists against their RTL | all seven equivalent | `make equiv` (run unit by unit as `make equiv-unit`) |
+| Routed netlists against their RTL | all seven equivalent | `make equiv` |
 | Synthesized netlist of the whole block | rb_devread_late passes, and every control output is known after reset from X | `make gls` |
 
 Every unit was laid out again from the current RTL, with the signature unit
 in its per-core submodules. The whole-block synthesis figures and the layouts
-of the replay log and the signature unit moved with the last changes to the
-RTL, and the other five units gave their earlier figures exactly. The changes
-are given in Biya-DCLS Synthesis and Layout, section 4.
+of the replay log and the signature unit moved from their earlier values, and
+the other five units gave their earlier figures exactly. The changes are
+given in Biya-DCLS Synthesis and Layout, section 4.
 
 Verification figures (details in Biya-DCLS Verification Results):
 

@@ -142,12 +142,18 @@ Sign-off figures (details in Biya-DCLS Synthesis and Layout, section 4):
 
 | Check | Result | Make target |
 |---|---|---|
-| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 111,532 cells, 26,396 registers, 18,385.7 um2; worst slack +80 ps by the layout estimate, +56.2 ps by ideal clocks | `make synth` |
-| Forwarding lookup, stage 1 / stage 2, ideal clocks | +333.6 ps / +1,241.5 ps | `make synth` |
-| Replay log full flag, ideal clocks | +257.5 ps | `make synth` |
-| Layout of the seven units at the WC and BC corners | every net routed, 0 router DRC violations, worst setup +211.94 ps (WC), worst hold +7.78 ps (BC) | `make pnr` |
+| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 111,662 cells, 26,396 registers, 18,376.5 um2; worst slack +104 ps by the layout estimate, +101.3 ps by ideal clocks | `make synth` |
+| Forwarding lookup, stage 1 / stage 2, ideal clocks | +295.3 ps / +1,247.0 ps | `make synth` |
+| Replay log full flag, ideal clocks | +165.0 ps | `make synth` |
+| Layout of the seven units at the WC and BC corners | every net routed, 0 router DRC violations, worst setup +173.67 ps (WC, replay log), worst hold +7.78 ps (BC, store FIFO) | `make pnr` (run unit by unit as `make pnr-unit-<unit>`) |
 | Routed netlists against their RTL | all seven equivalent | `make equiv` |
-| Synthesized netlist of the whole block | rb_devread_late passes; every control output known after reset from X | `make gls` |
+| Synthesized netlist of the whole block | rb_devread_late passes, and every control output is known after reset from X | `make gls` |
+
+Every unit was laid out again from the current RTL, with the signature unit
+in its per-core submodules. The whole-block synthesis figures and the layouts
+of the replay log and the signature unit moved from their earlier values, and
+the other five units gave their earlier figures exactly. The changes are
+given in Biya-DCLS Synthesis and Layout, section 4.
 
 Verification figures (details in Biya-DCLS Verification Results):
 
@@ -178,6 +184,7 @@ behaviour, each with its reason.
 | Close checker and the log's occupancy | No port shows the cycle in which an epoch is confirmed, so the close checker counts the replay log's entries as a range. A log high-water close is accepted while the largest possible count has reached 192 entries and required once the smallest has. |
 | Order of random draws | The AXI memory model, the random interrupt source and the tests draw from one random sequence. Where two of them draw at the same clock edge the simulator sets their order, so an edit of the testbench can change the stimulus of the random tests. Both Verilator builds order them alike, which `make coverage` checks by the port digests of every top-level run. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
+| Unit synthesis margin before layout | Each unit is synthesized before its layout, and a unit that misses the clock by the synthesis layout estimate is stopped there. The state checkpoint passes this step by 2 ps and the replay log by 1 ps (`make pnr-unit-state_ckpt`, `make pnr-unit-replay_log`), although both meet the clock after layout by more than 170 ps, so a small change on their worst paths can stop their layout. |
 | Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
 | Interrupt lines in replay | Recorded lines stop at the trap's commit, so a handler that reads `mip` can see a different value in replay. |

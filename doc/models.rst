@@ -486,10 +486,13 @@ reachable.
 5.5 Simulation copies
 ---------------------
 
-Every proven property is written again as a concurrent assertion in a checker
-module bound to its unit, so that it also runs in every simulation that
-contains the unit. The checkers keep their own shadow state, as the harnesses
-do, but take D, the confirms and the flush from the unit's ports.
+Every proven property of the stagger line and the replay log is written
+again as a concurrent assertion in a checker module bound to its unit, so
+that it also runs in every simulation that contains the unit. These checkers
+keep their own shadow state, as their harnesses do, but take D, the confirms
+and the flush from the unit's ports. The store FIFO's properties are written
+once, in its property checker, which the proof harness places and the
+simulation binds.
 
 .. table:: Bound property checkers
 

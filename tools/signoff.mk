@@ -35,7 +35,7 @@ FLOW_ARGS        = -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR
                    OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_THREADS) \
                    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/syn/bya_$(1).v)
 
-.PHONY: pnr pnr-unit equiv equiv-unit gls gls-test gls-reset
+.PHONY: pnr pnr-unit equiv equiv-unit equiv-rtl gls gls-test gls-reset
 
 # ============================================================================
 # Layout, unit by unit
@@ -114,6 +114,15 @@ equiv-unit:
 	  verdict=$$(grep -m1 -o 'Verdict: .*' eqcheck.log | cut -c1-100); \
 	  echo "equiv: bya_$(EQUIV_UNIT): exit $$rc, $${verdict:-no verdict} (make equiv)"; \
 	  exit $$rc
+
+# ----------------------------------------------------------------------------
+# A unit's present RTL against the RTL of an earlier commit
+# ----------------------------------------------------------------------------
+# make equiv-rtl EQUIV_UNIT=signature EQUIV_BASE=c8f9f87
+equiv-rtl:
+	@test -n "$(EQUIV_UNIT)" || { echo "equiv-rtl: set EQUIV_UNIT"; exit 1; }
+	@test -n "$(EQUIV_BASE)" || { echo "equiv-rtl: set EQUIV_BASE to a commit"; exit 1; }
+	@tools/equiv_rtl.sh $(EQUIV_UNIT) $(EQUIV_BASE) $(BUILD)
 
 # ============================================================================
 # Netlist simulation

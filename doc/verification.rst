@@ -435,8 +435,9 @@ Each core's capture registers, pending request folds and CRC were moved into
 a submodule of the signature unit, ``bya_signature_core``, which the unit
 places for the primary and for the checker. The rewritten unit must equal
 the released one cycle for cycle.
-``make equiv-rtl EQUIV_UNIT=signature EQUIV_BASE=c8f9f87`` synthesizes it with its stages, writes the reference from the RTL of the
-released commit and runs the equivalence checker. It proved the two equal
+``make equiv-rtl EQUIV_UNIT=signature EQUIV_BASE=c8f9f87`` synthesizes it
+with its stages, writes the reference from the RTL of the released commit
+and runs the equivalence checker. It proved the two equal
 (exit 0) in 52 s, with the registers matched by the checker rather than
 paired by name and the reference free to start in whatever state matches.
 The same job, with M05's fault planted in a copy of the released RTL, ended

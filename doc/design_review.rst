@@ -327,3 +327,81 @@ The findings of every reading and of the models are listed in the following tabl
      - Store FIFO unit test ``apply_reclassify`` (which fails on a copy that
        stops recording during the hold), top-level test
        ``apply_device_read_life`` (three held reads that became checked).
+
+3 Sensor voter
+==============
+
+The findings VR-1 to VR-6 were raised against the sensor voter before its
+RTL was written, each with a failing case worked by hand. Their fixes are
+part of the Biya Sensor Voter Interface Specification, and each is covered
+by a directed test of the voter's testbench, named in the table. A test
+that fails is listed with its reason in the voter's known-issues list.
+
+The findings on the sensor voter are listed in the following table.
+
+.. list-table:: Sensor voter review findings
+   :header-rows: 1
+   :widths: 6 34 7 30 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VR-1
+     - The software enabled the block before writing the group enables,
+       so a tick loaded shadows with every group disabled. No slot was
+       issued and frame done never came. The channels of a disabled group
+       also counted as enabled but not usable and latched out after
+       PERSIST frames.
+     - high
+     - Every group takes its slot in every frame, and a disabled group's
+       slot is a bubble that leaves its channels' state unchanged
+       (specification sections 5.3 and 6.2).
+     - Directed test ``vr1_disabled_group_bubble``.
+   * - VR-2
+     - With DRIFT_LIMIT 2 and DRIFT_SHIFT 1, a channel 3 LSB high in every
+       frame has an estimate that converges to 3 - 2^-16. Compared in whole
+       LSBs it never exceeds 2, so the channel never latched out.
+     - high
+     - The new estimate is compared with the thresholds at full precision
+       (specification section 6.5).
+     - Directed test ``vr2_drift_full_precision`` (3 LSB high and low,
+       latch-out in the second frame).
+   * - VR-3
+     - Two usable channels at 1003 and 1000 vote 1001, and the deviations
+       were not exactly +2 and -1, so the drift estimates accumulated the
+       rounding of the mean.
+     - medium
+     - Each deviation is exactly the value minus the result (specification
+       section 6.3).
+     - Directed test ``vr3_two_channel_exact_deviation`` (drift estimates
+       at DRIFT_SHIFT 0).
+   * - VR-4
+     - An external sync in the frame-done cycle was taken as a new tick,
+       and a channel clear pending at that moment was lost.
+     - medium
+     - The frame-done cycle counts as in flight, so the sync is dropped and
+       counted as an overrun, and the clear is applied at the next accepted
+       tick (specification section 5.1).
+     - Directed test ``vr4_sync_in_done_cycle``.
+   * - VR-5
+     - At DRIFT_SHIFT 1, full-range samples of opposite signs in two frames
+       make (dev << 16) - E reach about -1.65e12, past the 41 bits of the
+       estimate, and the new estimate wrapped to the wrong sign.
+     - medium
+     - The difference is formed at 42 bits (specification section 6.5).
+     - Directed test ``vr5_drift_wide_difference``.
+   * - VR-6
+     - A frame period of 2^24 needed a 25-bit register. The fault record
+       of two channels latching out in one cycle, and the causes of a
+       channel meeting both limits, were not defined. The age counter reset
+       to zero, so a channel never sampled looked fresh. The timing of
+       ENABLE and TICK_SRC was not defined.
+     - low
+     - FRAME_PERIOD holds the period minus one. The record takes the lowest
+       channel index, and a channel meeting both limits has both cause bits.
+       The age resets saturated at 65,535. ENABLE and TICK_SRC act from the
+       cycle after their write, and a frame in flight always completes
+       (specification sections 4, 5.1, 6.6 and 7.2).
+     - Directed test ``vr6_period_record_age_ctrl``.

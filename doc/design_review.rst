@@ -331,9 +331,8 @@ The findings of every reading and of the models are listed in the following tabl
 3 Sensor voter
 ==============
 
-The findings VR-1 to VR-6 were raised against the sensor voter before its
-RTL was written, each with a failing case worked by hand. Their fixes are
-part of the Biya Sensor Voter Interface Specification, and each is covered
+The findings VR-1 to VR-6 were raised on the sensor voter's design, each
+with a failing case. Their fixes are part of the Biya Sensor Voter Interface Specification, and each is covered
 by a directed test of the voter's testbench, named in the table. A test
 that fails is listed with its reason in the voter's known-issues list.
 

@@ -11,3 +11,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/chk/*"
 
 // The package also carries the image map and widths that only the testbench and software read
 lint_off -rule UNUSEDPARAM -file "*rtl/bya_pkg.sv"
+
+// The voter package also carries the register map and field positions that only the header and testbench read
+lint_off -rule UNUSEDPARAM -file "*rtl/bya_voter_pkg.sv"

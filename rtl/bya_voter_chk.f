@@ -1,0 +1,3 @@
+rtl/chk/bya_voter_capture_chk.sv
+rtl/chk/bya_voter_frame_seq_chk.sv
+rtl/chk/bya_voter_regs_chk.sv

@@ -9,7 +9,10 @@ module bya_voter_vote
     localparam int unsigned CHANNELS = GROUP_CHANNELS * GROUPS
 ) (
     input  logic                                                  clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The bound assertions also use the reset, as their disable condition
     input  logic                                                  rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input  logic                  [      CHANNELS-1:0]            seq_vote_clear_q_i,
     input  bya_voter_slot_t                                       seq_vote_slot_q_i,
     output logic                                                  vote_drift_valid_q_o,

@@ -98,6 +98,7 @@ package bya_voter_ref_pkg;
     int unsigned                ticks_dropped;
     int unsigned                latch_outs;
     bit                         fault_taken;
+    bit                         verbose;
 
     function new(int unsigned groups);
       this.groups   = groups;
@@ -395,6 +396,13 @@ package bya_voter_ref_pkg;
       endcase
     endfunction
 
+    // Written out, because one simulator sorts a longint queue as unsigned
+    function longint median3(longint a, longint b, longint c);
+      if ((a <= b && b <= c) || (c <= b && b <= a)) return b;
+      if ((b <= a && a <= c) || (c <= a && a <= b)) return a;
+      return c;
+    endfunction
+
     // ========================================================================
     // Vote of one group
     // ========================================================================
@@ -406,7 +414,9 @@ package bya_voter_ref_pkg;
       bit              disagree [GROUP_CHANNELS];
       bit              agreeing [GROUP_CHANNELS];
       longint          value    [GROUP_CHANNELS];
-      longint          picked   [$];
+      longint          picked   [GROUP_CHANNELS];
+      longint          low;
+      longint          high;
       longint          vote;
       longint          limit;
       longint          dev;
@@ -467,7 +477,7 @@ package bya_voter_ref_pkg;
         disagree[c] = 1'b0;
         agreeing[c] = 1'b0;
         if (usable[c]) begin
-          picked.push_back(value[c]);
+          picked[count] = value[c];
           count++;
         end
       end
@@ -480,15 +490,15 @@ package bya_voter_ref_pkg;
       drift_ok = 1'b0;
       case (count)
         3: begin
-          picked.sort();
-          vote  = picked[1];
+          vote  = median3(picked[0], picked[1], picked[2]);
           valid = 1'b1;
         end
         2: begin
-          diff = picked[1] - picked[0];
-          if (diff < 0) diff = -diff;
+          low  = (picked[0] < picked[1]) ? picked[0] : picked[1];
+          high = (picked[0] < picked[1]) ? picked[1] : picked[0];
+          diff = high - low;
           if (diff <= limit) begin
-            vote     = (picked[0] + picked[1]) >>> 1;
+            vote     = low + ((high - low) >>> 1);
             valid    = 1'b1;
             drift_ok = 1'b1;
           end else begin
@@ -557,6 +567,16 @@ package bya_voter_ref_pkg;
           w.latched[c] = 1'b1;
           if (w.latch_persist[c]) w.cause_persist[c] = 1'b1;
           if (w.latch_drift[c]) w.cause_drift[c] = 1'b1;
+        end
+      end
+
+      if (verbose) begin
+        $display("MODEL group %0d values %0d %0d %0d usable %b%b%b vote %0d valid %b fail %b", g,
+                 value[0], value[1], value[2], usable[2], usable[1], usable[0], vote, valid, failed);
+        for (int c = 0; c < GROUP_CHANNELS; c++) begin
+          $display("MODEL   channel %0d age %0d sticky %b count %0d drift %0d latched %b", c,
+                   snap_age[g * GROUP_CHANNELS + c], w.sticky[c], w.persist_count[c], w.drift[c],
+                   w.latched[c]);
         end
       end
 

@@ -138,8 +138,10 @@ module bya_voter_tb;
   longint unsigned ticks_accepted;
   longint unsigned ticks_dropped;
   logic    [63:0]  digest = 64'hCBF2_9CE4_8422_2325;
-  logic    [63:0]  last_frame_done_cycle;
   logic    [63:0]  last_tick_cycle;
+  logic    [63:0]  port_sync_cycle;
+  logic    [63:0]  port_done_cycle;
+  logic    [63:0]  port_done_cycles [$];
 
   function automatic void sb_error(string text);
     if (sb_errors < 30) $display("ERROR: scoreboard: %s (cycle %0d)", text, cycle);
@@ -176,6 +178,9 @@ module bya_voter_tb;
       if (apb.pwrite === 1'b1) begin
         sb_writes++;
         want_error = model.write_error(apb.paddr, apb.pwdata, apb.pstrb);
+        if (model.verbose) begin
+          $display("WRITE 0x%03x 0x%08x strobe %h cycle %0d", apb.paddr, apb.pwdata, apb.pstrb, cycle);
+        end
         if (apb.pslverr !== want_error) begin
           sb_error($sformatf("write 0x%03x = 0x%08x strobe %h: PSLVERR %b, expected %b", apb.paddr,
                              apb.pwdata, apb.pstrb, apb.pslverr, want_error));
@@ -183,6 +188,7 @@ module bya_voter_tb;
       end else begin
         sb_reads++;
         want_data = model.read(apb.paddr, want_error);
+        if (model.verbose) $display("READ 0x%03x 0x%08x cycle %0d", apb.paddr, apb.prdata, cycle);
         if (apb.pslverr !== want_error || apb.prdata !== want_data) begin
           sb_error($sformatf("read 0x%03x: 0x%08x PSLVERR %b, expected 0x%08x PSLVERR %b",
                              apb.paddr, apb.prdata, apb.pslverr, want_data, want_error));
@@ -192,9 +198,12 @@ module bya_voter_tb;
     end
 
     // Digest of what the ports showed
+    if (frame_sync === 1'b1) port_sync_cycle = cycle;
     if (frame_done === 1'b1) begin
       sb_frames++;
-      last_frame_done_cycle = cycle;
+      port_done_cycle = cycle;
+      port_done_cycles.push_back(cycle);
+      if (port_done_cycles.size() > 64) void'(port_done_cycles.pop_front());
       digest_add(cycle);
       for (int g = 0; g < GROUPS; g++) digest_add(64'(result[g]));
       digest_add({63'd0, fail});
@@ -210,6 +219,7 @@ module bya_voter_tb;
     model.in_apb_strb   = apb.pstrb;
     model.step();
     if (model.last_tick_accepted) begin
+      if (model.verbose) $display("TICK accepted in cycle %0d", cycle);
       ticks_accepted++;
       last_tick_cycle = cycle;
     end
@@ -474,6 +484,7 @@ module bya_voter_tb;
     sync_rng   = new(seed ^ 32'h0000_5C5C);
     sensors    = new(CHANNELS, seed);
     model      = new(GROUPS);
+    model.verbose = $test$plusargs("VERBOSE");
     apb_driver = new(apb);
     apb_driver.idle();
 

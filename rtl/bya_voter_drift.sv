@@ -195,6 +195,11 @@ module bya_voter_drift
     end
   end
 
-  assign drift_reg_estimate_q_o = estimate_q;
+  // A cleared estimate must read back as zero from the cycle after the tick,
+  // while its flops clear one cycle later with the pulse register, so the
+  // pulse also masks the output for that cycle.
+  for (genvar k = 0; k < CHANNELS; k++) begin : g_estimate_out
+    assign drift_reg_estimate_q_o[k] = seq_vote_clear_q_i[k] ? bya_drift_t'(0) : estimate_q[k];
+  end
 
 endmodule

@@ -376,6 +376,11 @@ module bya_voter_vote
     end
   end
 
-  assign vote_reg_state_q_o = state_q;
+  // A cleared channel must read back as zero from the cycle after the tick,
+  // while its flops clear one cycle later with the pulse register, so the
+  // pulse also masks the output for that cycle.
+  for (genvar k = 0; k < CHANNELS; k++) begin : g_state_out
+    assign vote_reg_state_q_o[k] = seq_vote_clear_q_i[k] ? '0 : state_q[k];
+  end
 
 endmodule

@@ -123,14 +123,12 @@ module bya_voter_drift_chk
 
       a_clear_zeroes :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        seq_vote_clear_q_i[IDX] |=> (drift_reg_estimate_q_o[IDX] == '0));
+        (seq_vote_clear_q_i[IDX] || clear_q[IDX]) |-> (drift_reg_estimate_q_o[IDX] == '0));
 
       a_hold_without_write :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && !written && !$past(
-          seq_vote_clear_q_i[IDX]
-      ) |-> (drift_reg_estimate_q_o[IDX] == $past(
-          drift_reg_estimate_q_o[IDX]
-      )));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        past_valid_q && !written && !clear_q[IDX] && !seq_vote_clear_q_i[IDX]
+          |-> (drift_reg_estimate_q_o[IDX] == previous_q[IDX]));
 
       // The new estimate lies between the old one and the scaled deviation
       a_estimate_bounds :

@@ -238,14 +238,15 @@ module bya_voter_vote_chk
 
       a_latch_cleared_by_clear :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !state.latched && state_q.latched |-> clear_q[IDX]);
+        !state.latched && state_q.latched |-> seq_vote_clear_q_i[IDX]);
 
       a_causes_with_latch :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         state.latched == (state.cause_persist || state.cause_drift));
 
       a_clear_zeroes_state :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) clear_q[IDX] |-> (state == '0));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (seq_vote_clear_q_i[IDX] || clear_q[IDX]) |-> (state == '0));
 
       a_count_saturates :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -257,7 +258,8 @@ module bya_voter_vote_chk
           || (state.persist_count == state_q.persist_count + 1'b1));
 
       a_state_changes_at_commit :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) (state != state_q) |-> write_q);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (state != state_q) |-> write_q || seq_vote_clear_q_i[IDX]);
 
       a_no_latch_when_out :
       assert property (@(posedge clk_i) disable iff (!rst_ni)

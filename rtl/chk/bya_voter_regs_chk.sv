@@ -20,6 +20,7 @@ module bya_voter_regs_chk
     input logic                                                      apb_pslverr_o,
     input logic                                                      seq_reg_tick_d_i,
     input logic                                                      seq_reg_overrun_d_i,
+    input logic                                                      seq_reg_busy_q_i,
     input bya_voter_commit_t                                         vote_reg_commit_q_i,
     input logic              [   PRESCALE_W-1:0]                     reg_cap_prescale_q_o,
     input logic                                                      reg_seq_enable_q_o,
@@ -129,6 +130,14 @@ module bya_voter_regs_chk
   a_commit_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     commit.valid |-> commit.last == (32'(commit.group) == GROUPS - 1));
+
+  // Commits come only inside the frame, and frame done is its last cycle
+  a_commit_in_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit.valid |-> seq_reg_busy_q_i);
+
+  a_frame_done_ends_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frame_done_o |-> seq_reg_busy_q_i ##1 !seq_reg_busy_q_i);
 
   a_commit_bubble :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -260,6 +269,7 @@ bind bya_voter_regs bya_voter_regs_chk #(
     .apb_pslverr_o            (apb_pslverr_o),
     .seq_reg_tick_d_i         (seq_reg_tick_d_i),
     .seq_reg_overrun_d_i      (seq_reg_overrun_d_i),
+    .seq_reg_busy_q_i         (seq_reg_busy_q_i),
     .vote_reg_commit_q_i      (vote_reg_commit_q_i),
     .reg_cap_prescale_q_o     (reg_cap_prescale_q_o),
     .reg_seq_enable_q_o       (reg_seq_enable_q_o),

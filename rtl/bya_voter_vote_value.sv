@@ -104,6 +104,7 @@ module bya_voter_vote_value
   dev_t       [GROUP_CHANNELS-1:0] median_dev_s2;
   logic       [         PAIRS-1:0] pair_s2;
   dev_t                            pair_diff_s2;
+  dev_t                            pair_round_s2;
   dev_t                            pair_first_dev_s2;
   dev_t                            pair_second_dev_s2;
   sample_t                         pair_first_s2;
@@ -197,9 +198,13 @@ module bya_voter_vote_value
     endcase
   end
 
+  // The rounding bit is built at full width because one proof front end
+  // sign-extends a one-bit cast to a signed type.
+  assign pair_round_s2 = signed'({{(DEV_WIDTH - 1) {1'b0}}, pair_diff_s2[0]});
+
   // With diff = first - second, the floor mean leaves the first channel with
   // diff - (diff >>> 1) and the second with -(diff >>> 1), whichever is larger.
-  assign pair_first_dev_s2  = (pair_diff_s2 >>> 1) + dev_t'(pair_diff_s2[0]);
+  assign pair_first_dev_s2 = (pair_diff_s2 >>> 1) + pair_round_s2;
   assign pair_second_dev_s2 = -(pair_diff_s2 >>> 1);
 
   always_comb begin

@@ -168,7 +168,6 @@ module bya_voter
       .seq_reg_tick_d_i         (seq_reg_tick_d),
       .seq_reg_overrun_d_i      (seq_reg_overrun_d),
       .seq_reg_busy_q_i         (seq_reg_busy_q),
-      .seq_reg_clear_q_i        (seq_vote_clear_q),
       .cap_reg_sample_q_i       (cap_reg_sample_q),
       .vote_reg_commit_q_i      (vote_reg_commit_q),
       .vote_reg_state_q_i       (vote_reg_state_q),

@@ -25,7 +25,6 @@ module bya_voter_regs
     input  logic                                   seq_reg_tick_d_i,
     input  logic                                   seq_reg_overrun_d_i,
     input  logic                                   seq_reg_busy_q_i,
-    input  logic                  [  CHANNELS-1:0] seq_reg_clear_q_i,
     input  bya_sample_t           [  CHANNELS-1:0] cap_reg_sample_q_i,
     input  bya_voter_commit_t                      vote_reg_commit_q_i,
     input  bya_voter_chan_state_t [  CHANNELS-1:0] vote_reg_state_q_i,
@@ -162,31 +161,15 @@ module bya_voter_regs
 
   assign wdata = apb_pwdata_i;
 
-  // The vote and drift units apply a clear at the end of the cycle after the
-  // tick, so in that cycle the cleared state is masked here to read as zero.
-  bya_voter_chan_state_t [CHANNELS-1:0] state;
-  bya_drift_t            [CHANNELS-1:0] drift;
-
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      state[c] = vote_reg_state_q_i[c];
-      drift[c] = drift_reg_estimate_q_i[c];
-      if (seq_reg_clear_q_i[c]) begin
-        state[c] = '0;
-        drift[c] = '0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < CHANNELS; c++) begin
-      latched[c]                                   = state[c].latched;
+      latched[c]                                   = vote_reg_state_q_i[c].latched;
       chan_status[c]                               = '0;
       chan_status[c][CSTAT_STICKY_W-1:0]           = sticky_q[c];
-      chan_status[c][CSTAT_LATCHED]                = state[c].latched;
-      chan_status[c][CSTAT_CAUSE_PERSIST]          = state[c].cause_persist;
-      chan_status[c][CSTAT_CAUSE_DRIFT]            = state[c].cause_drift;
-      chan_status[c][CSTAT_PERSIST_LSB+:PERSIST_W] = state[c].persist_count;
+      chan_status[c][CSTAT_LATCHED]                = vote_reg_state_q_i[c].latched;
+      chan_status[c][CSTAT_CAUSE_PERSIST]          = vote_reg_state_q_i[c].cause_persist;
+      chan_status[c][CSTAT_CAUSE_DRIFT]            = vote_reg_state_q_i[c].cause_drift;
+      chan_status[c][CSTAT_PERSIST_LSB+:PERSIST_W] = vote_reg_state_q_i[c].persist_count;
     end
   end
 
@@ -311,9 +294,9 @@ module bya_voter_regs
     chan_words = '0;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       chan_words[c][REG_CHAN_STATUS[CHAN_REG_LSB-1:2]] = chan_status[c];
-      chan_words[c][REG_DRIFT_LO[CHAN_REG_LSB-1:2]] = unsigned'(drift[c][APB_DATA_W-1:0]);
+      chan_words[c][REG_DRIFT_LO[CHAN_REG_LSB-1:2]] = unsigned'(drift_reg_estimate_q_i[c][APB_DATA_W-1:0]);
       chan_words[c][REG_DRIFT_HI[CHAN_REG_LSB-1:2]] =
-          word_t'(signed'(drift[c][DRIFT_W-1:APB_DATA_W]));
+          word_t'(signed'(drift_reg_estimate_q_i[c][DRIFT_W-1:APB_DATA_W]));
       chan_words[c][REG_CHAN_SAMPLE[CHAN_REG_LSB-1:2]] = word_t'(cap_reg_sample_q_i[c]);
     end
   end

@@ -26,8 +26,22 @@ GLS_CELLS       := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) \
 GLS_MODELS      := rtl/macro/bya_macro.f
 GLS_PKGS        := rtl/bya_pkg.sv rtl/bya_secded_pkg.sv
 GLS_TB_F        := dv/gls/bya_gls_tb.f
+GLS_TB_TOP      := bya_tb
+GLS_RESET_TB    := dv/gls/bya_gls_reset_tb.sv
 GLS_RUN          = poppy sim --top $(1) --seed $(GLS_SEED) -timeout $(SIM_TIMEOUT_TICKS) -nospecify \
-                   $(foreach f,$(GLS_CELLS),-v $(f)) -f $(GLS_MODELS)
+                   $(foreach f,$(GLS_CELLS),-v $(f)) $(foreach f,$(GLS_MODELS),-f $(f))
+
+# The voter's netlist test and reset check, with no macro models
+ifeq ($(BLOCK),voter)
+EQUIV_DIR       := $(BUILD)/voter/equiv
+GLS_DIR         := $(BUILD)/voter/gls
+GLS_TEST        := random_vote
+GLS_MODELS      :=
+GLS_PKGS        := rtl/bya_voter_pkg.sv
+GLS_TB_F        := dv/gls/bya_voter_gls_tb.f
+GLS_TB_TOP      := bya_voter_tb
+GLS_RESET_TB    := dv/gls/bya_voter_gls_reset_tb.sv
+endif
 
 # The flow's Makefile is run serially and stops at its first error
 FLOW_ARGS        = -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
@@ -128,7 +142,7 @@ gls-test:
 	@test -s $(SYNTH_DIR)/$(SYNTH_TOP).v || { echo "gls: no netlist, run make synth"; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	@echo "gls: $(GLS_TEST) seed $(GLS_SEED) on $(SYNTH_DIR)/$(SYNTH_TOP).v"
-	@$(call GLS_RUN,bya_tb) $(GLS_PKGS) $(SYNTH_DIR)/$(SYNTH_TOP).v -f $(GLS_TB_F) \
+	@$(call GLS_RUN,$(GLS_TB_TOP)) $(GLS_PKGS) $(SYNTH_DIR)/$(SYNTH_TOP).v -f $(GLS_TB_F) \
 	  +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) > $(GLS_DIR)/$(GLS_TEST).log 2>&1; rc=$$?; \
 	  result=$$(grep -m1 -E 'TEST (PASSED|FAILED)' $(GLS_DIR)/$(GLS_TEST).log); \
 	  echo "gls: $${result:-no result}, exit $$rc, log $(GLS_DIR)/$(GLS_TEST).log"; \
@@ -137,7 +151,7 @@ gls-test:
 gls-reset:
 	@test -s $(SYNTH_DIR)/$(SYNTH_TOP).v || { echo "gls: no netlist, run make synth"; exit 1; }
 	@mkdir -p $(GLS_DIR)
-	@$(call GLS_RUN,bya_gls_reset_tb) $(GLS_PKGS) $(SYNTH_DIR)/$(SYNTH_TOP).v dv/gls/bya_gls_reset_tb.sv \
+	@$(call GLS_RUN,$(basename $(notdir $(GLS_RESET_TB)))) $(GLS_PKGS) $(SYNTH_DIR)/$(SYNTH_TOP).v $(GLS_RESET_TB) \
 	  > $(GLS_DIR)/reset.log 2>&1; rc=$$?; \
 	  result=$$(grep -m1 -E 'TEST (PASSED|FAILED)' $(GLS_DIR)/reset.log); \
 	  grep -m5 'unknown control' $(GLS_DIR)/reset.log; \

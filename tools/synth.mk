@@ -57,6 +57,26 @@ PNR_DIR         ?= $(BUILD)/pnr
 PNR_CONFIG      := syn/config.mk
 PNR_TOOL        ?= $(or $(PNR_EXE),laypnr)
 
+# ----------------------------------------------------------------------------
+# Block: the lockstep checker (dcls, default) or the sensor voter (voter)
+# ----------------------------------------------------------------------------
+# BLOCK=voter points synth, pnr, equiv and gls at the voter, which is laid
+# out whole from its own config and has no macro.
+BLOCK           ?= dcls
+
+ifeq ($(BLOCK),voter)
+RTL_F           := rtl/bya_voter.f
+SYNTH_TOP       := bya_voter
+SYNTH_DIR       := $(BUILD)/voter/syn
+SYNTH_SDC       := syn/voter/bya_voter.sdc
+SYNTH_MACRO_LIBS :=
+SYNTH_MODELS    :=
+SYNTH_FOCUS     :=
+PNR_CONFIG      := syn/voter/config.mk
+else ifneq ($(BLOCK),dcls)
+$(error BLOCK must be dcls or voter, not $(BLOCK))
+endif
+
 .PHONY: synth
 
 # ============================================================================

@@ -40,6 +40,8 @@ package bya_voter_pkg;
   localparam int unsigned FRAME_EXTRA = COMMIT_LEAD;
   localparam int unsigned PERIOD_MIN = 32;
 
+  typedef logic signed [SAMPLE_W-1:0] bya_sample_t;
+
   // ==========================================================================
   // Register map
   // ==========================================================================
@@ -98,8 +100,8 @@ package bya_voter_pkg;
   localparam logic SINGLE_OK_RESET = 1'b0;
   localparam logic [LIMIT_W-1:0] DEV_LIMIT_RESET = LIMIT_W'(64);
   localparam logic [AGE_W-1:0] TIMEOUT_RESET = AGE_W'(1000);
-  localparam logic [SAMPLE_W-1:0] RANGE_MIN_RESET = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
-  localparam logic [SAMPLE_W-1:0] RANGE_MAX_RESET = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam bya_sample_t RANGE_MIN_RESET = bya_sample_t'({1'b1, {(SAMPLE_W - 1) {1'b0}}});
+  localparam bya_sample_t RANGE_MAX_RESET = bya_sample_t'({1'b0, {(SAMPLE_W - 1) {1'b1}}});
   localparam logic [LIMIT_W-1:0] DRIFT_WARN_RESET = LIMIT_W'(32);
   localparam logic [LIMIT_W-1:0] DRIFT_LIMIT_RESET = LIMIT_W'(128);
 
@@ -156,8 +158,6 @@ package bya_voter_pkg;
   // ==========================================================================
   // Ports
   // ==========================================================================
-  typedef logic signed [SAMPLE_W-1:0] bya_sample_t;
-
   // One channel's sample input
   typedef struct packed {
     logic        valid;

@@ -29,6 +29,7 @@ include tools/signoff.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 -include dv/campaign.mk
+include dv/voter/voter.mk
 
 VERILATOR       ?= verilator
 SLANG           ?= slang
@@ -59,7 +60,7 @@ help:
 # ============================================================================
 # Lint
 # ============================================================================
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-voter
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall rtl/lint/bya_waivers.vlt -f $(RTL_F) --top-module $(TOP)
@@ -79,7 +80,7 @@ lint-slang:
 # ============================================================================
 # Elaboration check
 # ============================================================================
-elab:
+elab: elab-voter
 	@mkdir -p $(BUILD)/elab
 	$(call ELAB_RUN,$(TOP)) -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1; rc=$$?; \
 	  cat $(BUILD)/elab/elab.log; exit $$rc
@@ -102,6 +103,7 @@ test: test-build $(TOP_TESTS)
 	  "$(BUILD)/vl/bya_tb/Vbya_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" || rc=1; \
 	$(MAKE) --no-print-directory test-sim || rc=1; \
 	$(MAKE) --no-print-directory core-smoke || rc=1; \
+	$(MAKE) --no-print-directory test-voter || rc=1; \
 	exit $$rc
 
 test-build:

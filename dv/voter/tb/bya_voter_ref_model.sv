@@ -100,6 +100,21 @@ package bya_voter_ref_pkg;
     bit                         fault_taken;
     bit                         verbose;
 
+    // Event counts for the test summary
+    int unsigned                seen_usable   [GROUP_CHANNELS + 1];
+    int unsigned                seen_pair_fail;
+    int unsigned                seen_degraded;
+    int unsigned                seen_disagree;
+    int unsigned                seen_persist;
+    int unsigned                seen_drift_latch;
+    int unsigned                seen_both_causes;
+    int unsigned                seen_drift_warn;
+    int unsigned                seen_drift_update;
+    int unsigned                seen_clears;
+    int unsigned                seen_bubbles;
+    int unsigned                seen_set_and_clear;
+    int unsigned                seen_fault_records;
+
     function new(int unsigned groups);
       this.groups   = groups;
       this.channels = groups * GROUP_CHANNELS;
@@ -109,6 +124,20 @@ package bya_voter_ref_pkg;
     // ========================================================================
     // Reset
     // ========================================================================
+    logic [CSTAT_STICKY_W-1:0]  sticky_clear_now [CHANNELS_MAX];
+
+    function string summary();
+      return $sformatf({"COVER usable0=%0d usable1=%0d usable2=%0d usable3=%0d pair_fail=%0d degraded=%0d ",
+                        "disagree=%0d persist=%0d drift_latch=%0d both=%0d drift_warn=%0d ",
+                        "drift_update=%0d clears=%0d bubbles=%0d set_clear=%0d fault_records=%0d ",
+                        "dropped=%0d"},
+                       seen_usable[0], seen_usable[1], seen_usable[2], seen_usable[3],
+                       seen_pair_fail, seen_degraded, seen_disagree, seen_persist,
+                       seen_drift_latch, seen_both_causes, seen_drift_warn, seen_drift_update,
+                       seen_clears, seen_bubbles, seen_set_and_clear, seen_fault_records,
+                       ticks_dropped);
+    endfunction
+
     function void reset();
       for (int c = 0; c < CHANNELS_MAX; c++) begin
         sample[c]        = '0;
@@ -447,6 +476,7 @@ package bya_voter_ref_pkg;
       end
 
       // Disabled group: bubble
+      if (!w.enabled) seen_bubbles++;
       if (!w.enabled) begin
         w.result       = '0;
         w.result.value = result[g].value;
@@ -580,6 +610,18 @@ package bya_voter_ref_pkg;
         end
       end
 
+      seen_usable[count]++;
+      if (count == 2 && failed) seen_pair_fail++;
+      if (degraded) seen_degraded++;
+      for (int c = 0; c < GROUP_CHANNELS; c++) begin
+        if (disagree[c]) seen_disagree++;
+        if (w.latch_persist[c]) seen_persist++;
+        if (w.latch_drift[c]) seen_drift_latch++;
+        if (w.latch_persist[c] && w.latch_drift[c]) seen_both_causes++;
+        if (w.drift_warn[c]) seen_drift_warn++;
+        if (usable[c] && drift_ok) seen_drift_update++;
+      end
+
       w.result.disagree = {disagree[2], disagree[1], disagree[0]};
       w.result.usable   = {usable[2], usable[1], usable[0]};
       w.result.fail     = failed;
@@ -655,6 +697,7 @@ package bya_voter_ref_pkg;
 
       // Sticky clears ahead of the commits, so that a set in the same cycle wins
       for (int c = 0; c < CHANNELS_MAX; c++) sticky[c] &= ~sticky_clear[c];
+      sticky_clear_now = sticky_clear;
 
       // Commits of the frame in flight
       fault_taken     = 1'b0;
@@ -681,6 +724,8 @@ package bya_voter_ref_pkg;
       end
 
       // Interrupt clears, set events win
+      if ((irq_clear & irq_set) != '0) seen_set_and_clear++;
+      if (fault_clear && fault_taken) seen_set_and_clear++;
       irq_status = (irq_status & ~irq_clear) | irq_set;
 
       // Capture update
@@ -699,6 +744,7 @@ package bya_voter_ref_pkg;
         for (int g = 0; g < GROUPS_MAX; g++) gcfg_shadow[g] = gcfg[g];
         for (int c = 0; c < channels; c++) begin
           if (pending_clear[c]) begin
+            seen_clears++;
             latched[c]       = 1'b0;
             cause_persist[c] = 1'b0;
             cause_drift[c]   = 1'b0;
@@ -771,11 +817,15 @@ package bya_voter_ref_pkg;
             fault_record[FAULT_CAUSE_PERSIST]    = w.latch_persist[c];
             fault_record[FAULT_CAUSE_DRIFT]      = w.latch_drift[c];
             fault_frame                          = work_frame_number;
+            seen_fault_records++;
             recorded                             = 1'b1;
           end
         end
       end
       if (recorded) fault_taken = 1'b1;
+      for (int c = 0; c < GROUP_CHANNELS; c++) begin
+        if ((w.sticky[c] & sticky_clear_now[g * GROUP_CHANNELS + c]) != '0) seen_set_and_clear++;
+      end
     endfunction
 
   endclass

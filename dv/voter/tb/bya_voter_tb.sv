@@ -455,6 +455,7 @@ module bya_voter_tb;
     $display("SCOREBOARD cycles=%0d frames=%0d reads=%0d writes=%0d slverr=%0d ticks=%0d dropped=%0d errors=%0d",
              sb_cycles, sb_frames, sb_reads, sb_writes, sb_slverr, ticks_accepted, ticks_dropped,
              sb_errors);
+    $display("%s", model.summary());
     $display("DIGEST %016x", digest);
     if (total_errors() == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s", test_name);

@@ -1,0 +1,101 @@
+# ============================================================================
+# voter.mk : lint, elaboration and tests of the sensor voter
+# ============================================================================
+
+VOTER_TOP        := bya_voter
+VOTER_RTL_F      := rtl/bya_voter.f
+VOTER_CHK_F      := rtl/bya_voter_chk.f
+VOTER_TB_F       := dv/voter/tb/bya_voter_tb.f
+VOTER_LISTS      := dv/voter/tests.list dv/voter/directed.list
+VOTER_KNOWN      := dv/voter/known_failures.list
+VOTER_GROUPS     := 4 8
+VOTER_RANDOM     := random_vote random_drift random_stale random_apb random_internal \
+                    random_sources random_reset
+VOTER_TESTS      := $(BUILD)/voter/tests.list
+VOTER_SEEDS_LIST := $(BUILD)/voter/seeds.list
+VOTER_VL_DIR     := $(BUILD)/vl/voter
+
+# `make test-voter SEEDS=N` adds N seeds of every random test, from
+# SEEDS_FROM on.
+SEEDS            ?=
+ifeq ($(origin SEEDS_FROM),undefined)
+SEEDS_FROM       := $(shell date +%s)
+endif
+
+.PHONY: lint-voter elab-voter test-voter test-voter-build test-voter-vl test-voter-sim \
+        voter-seeds-force
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint-voter:
+	@set -e; for groups in $(VOTER_GROUPS); do \
+	  echo "lint-voter GROUPS=$$groups"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/bya_waivers.vlt -f $(VOTER_RTL_F) \
+	    --top-module $(VOTER_TOP) -GGROUPS=$$groups; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/bya_waivers.vlt -f $(VOTER_RTL_F) -f $(VOTER_CHK_F) \
+	    --top-module $(VOTER_TOP) -GGROUPS=$$groups; \
+	  $(SLANG) -f $(VOTER_RTL_F) --top $(VOTER_TOP) -G GROUPS=$$groups -Weverything \
+	    $(SLANG_WAIVE) -Werror; \
+	  $(SLANG) -f $(VOTER_RTL_F) -f $(VOTER_CHK_F) --top $(VOTER_TOP) -G GROUPS=$$groups \
+	    -Weverything $(SLANG_WAIVE) -Werror; \
+	done
+
+# ============================================================================
+# Elaboration check
+# ============================================================================
+elab-voter:
+	@mkdir -p $(BUILD)/elab
+	$(call ELAB_RUN,$(VOTER_TOP)) -f $(VOTER_RTL_F) > $(BUILD)/elab/voter.log 2>&1; rc=$$?; \
+	  cat $(BUILD)/elab/voter.log; exit $$rc
+
+# ============================================================================
+# Tests
+# ============================================================================
+$(VOTER_SEEDS_LIST): voter-seeds-force
+	@mkdir -p $(dir $@)
+	@echo "# extra seeds $(SEEDS_FROM) on" > $@
+	@for i in $$(seq 0 $$(( $(or $(SEEDS),0) - 1 ))); do \
+	  for test in $(VOTER_RANDOM); do echo "$$test $$(( $(SEEDS_FROM) + i ))" >> $@; done; \
+	done
+
+$(VOTER_TESTS): $(VOTER_LISTS) $(VOTER_SEEDS_LIST)
+	@mkdir -p $(dir $@)
+	cat $(VOTER_LISTS) $(VOTER_SEEDS_LIST) > $@
+
+test-voter-build:
+	@mkdir -p $(VOTER_VL_DIR)
+	@set -e; for groups in $(VOTER_GROUPS); do \
+	  echo "$(VERILATOR) voter testbench GROUPS=$$groups"; \
+	  $(VERILATOR) $(VL_BUILD_FLAGS) --Mdir $(VOTER_VL_DIR)/g$$groups -o Vbya_voter_tb \
+	    --top-module bya_voter_tb +define+BYA_VOTER_GROUPS=$$groups \
+	    -f $(VOTER_RTL_F) -f $(VOTER_CHK_F) -f $(VOTER_TB_F) \
+	    > $(VOTER_VL_DIR)/g$$groups.log 2>&1 || { tail -40 $(VOTER_VL_DIR)/g$$groups.log; exit 1; }; \
+	done
+
+# Verilator from a random start state
+test-voter-vl: test-voter-build $(VOTER_TESTS)
+	@rc=0; \
+	for groups in $(VOTER_GROUPS); do \
+	  dv/scripts/run_tests.sh voter-g$$groups-verilator $(VOTER_TESTS) $(VOTER_KNOWN) \
+	    $(BUILD)/logs/voter_g$${groups}_vl $(JOBS) \
+	    "$(VOTER_VL_DIR)/g$$groups/Vbya_voter_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" || rc=1; \
+	done; \
+	exit $$rc
+
+# The simulator from X
+test-voter-sim: $(VOTER_TESTS)
+	@rc=0; \
+	for groups in $(VOTER_GROUPS); do \
+	  dv/scripts/run_tests.sh voter-g$$groups-$(SIM_NAME) $(VOTER_TESTS) $(VOTER_KNOWN) \
+	    $(BUILD)/logs/voter_g$${groups}_sim $(JOBS) \
+	    "$(call SIM_RUN,bya_voter_tb,{seed}) +define+BYA_VOTER_GROUPS=$$groups -f $(VOTER_RTL_F) \
+	     -f $(VOTER_CHK_F) -f $(VOTER_TB_F) +TEST={test} +SEED={seed}" || rc=1; \
+	done; \
+	exit $$rc
+
+test-voter:
+	@rc=0; \
+	$(MAKE) --no-print-directory test-voter-vl || rc=1; \
+	$(MAKE) --no-print-directory test-voter-sim || rc=1; \
+	exit $$rc

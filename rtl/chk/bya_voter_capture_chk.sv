@@ -45,11 +45,15 @@ module bya_voter_capture_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     age_tick == (prescale_count_q >= reg_cap_prescale_q_i));
 
+  // Gated by the checker's own first flop, because a reset released at a
+  // clock edge can reach the design's flops and the sampled reset apart
   a_count_restarts :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) age_tick |=> prescale_count_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && age_tick |=> prescale_count_q == '0);
 
   a_count_steps :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !age_tick |=> prescale_count_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && !age_tick |=> prescale_count_q == $past(
       prescale_count_q
   ) + 1'b1);
 

@@ -1,0 +1,118 @@
+=============================================
+Biya Sensor Voter Verification Results
+=============================================
+
+1 Formal proofs
+===============
+
+1.1 Proofs
+----------
+
+``make formal-voter`` runs the SymbiYosys tasks below through the proof
+runner of the lockstep checker, ``FORMAL_VOTER_JOBS`` at a time (2 by
+default). Only a run that ends in PASS counts. An error, a failed assertion,
+an unknown result and a time-out (1,200 s a task by default) each fail the
+target. The frame, result, latch and clear tasks prove the whole voter at
+one or two groups. The vote tasks prove the value unit of the vote pipeline
+alone, which has a sample-width parameter.
+
+The results of the last run, three tasks at a time
+(``make formal-voter FORMAL_VOTER_JOBS=3``), are listed in the following
+table. Times are wall-clock times on a shared machine under load.
+
+.. table:: Formal tasks (make formal-voter)
+
+   ========= ====== ========================================= =================== ================
+   Task      Groups Property                                  Engine              Result
+   ========= ====== ========================================= =================== ================
+   frame     1      One frame done exactly GROUPS + 8 cycles  smtbmc bitwuzla     Proved, 41 s
+                    after each accepted tick and none
+                    otherwise; every other raised tick
+                    increments OVERRUN_COUNT and sets
+                    IRQ_STATUS.OVERRUN
+   frame2    2      Same                                      smtbmc bitwuzla     Proved, 52 s
+   result    2      ``result_o`` and ``fail_o`` change only   abc pdr             Proved, 41 s
+                    in the frame-done cycle
+   latch     1      A latched-out channel stays out until     abc pdr             Proved, 190 s
+                    its clear is applied
+   clear     1      CHAN_CLEAR reads back the pending set,    abc pdr             Proved, 112 s
+                    which is applied at the next accepted
+                    tick and at no other
+   reach     1      Covers: frame done after an overrun, a    smtbmc yices        Reached, 10 s
+                    valid result, a channel released
+   vote      --     Vote equals a sorted reference at a       smtbmc bitwuzla     Proved, 13 s
+                    sample width of 6 bits
+   vote_full --     Same at the full 24-bit sample width      smtbmc bitwuzla     Proved, 401 s
+   deviation --     Each usable channel's deviation is its    smtbmc bitwuzla     Proved, 16 s
+                    value minus the result, at 6 bits
+   ========= ====== ========================================= =================== ================
+
+Every task is an unbounded proof. The frame tasks are 12-induction (one
+group) and 14-induction (two groups), and the vote tasks 6-induction. The
+result, latch and clear tasks are proved by PDR. The reach task is a cover
+to depth 40, in which the three covers are reached at steps 11, 11 and 13.
+
+1.2 Harnesses
+-------------
+
+The voter's harness holds a reference of the frame sequencing, written from
+the Biya Sensor Voter Interface Specification (sections 5.1, 5.2 and 7). It
+follows the APB writes that take effect to CTRL, FRAME_PERIOD, CHAN_CLEAR
+and IRQ_STATUS, and keeps its own period timer, frame-in-flight counter,
+overrun count, overrun interrupt bit and pending clears. Each property is an
+immediate assertion against this reference. The overrun count, the overrun
+bit and the pending clears are checked at the ports, on every APB read of
+OVERRUN_COUNT, IRQ_STATUS and CHAN_CLEAR. The frame tasks add strengthening
+invariants that tie the reference to the voter's control register, period
+timer, frame step and overrun counter. The latch task reads the latch state
+at the output of the vote pipeline, and the clear task compares the clear
+pulse of the frame sequencer with the reference.
+
+The inputs are free in every cycle, with one assumption: ``apb_penable_i``
+is high only with ``apb_psel_i``. Reset is applied in the first cycle only,
+so a reset during a frame is not covered by the proofs.
+
+The vote harness drives the value unit with free samples, usable flags,
+SINGLE_OK and DEV_LIMIT, and sorts the usable samples itself. It checks the
+value, ``valid``, ``degraded``, ``fail`` and ``disagree`` for three, two,
+one and no usable channels (section 6.2 and 6.3 of the specification). The
+usable flags come from the pipeline stage before the unit and are not part
+of the proof.
+
+1.3 Property checker in simulation
+----------------------------------
+
+The property checker ``bya_voter_prop_chk`` states the same properties as
+concurrent assertions and is bound to ``bya_voter`` in every simulation of
+the voter's testbench, at the configured GROUPS. It keeps the same tick and
+clear reference, compares the vote of every enabled group's commit with the
+sorted reference of its slot six cycles earlier, and checks the overrun
+count and interrupt bit in the register block directly. Because a reset can
+be shorter than a clock cycle, the result check leaves out the first cycle
+after a reset.
+
+1.4 Planted fault
+-----------------
+
+The following table gives the deliberate test bug that was applied to a copy
+of the RTL to show that the frame proof and the checker can fail.
+
+.. table:: Deliberate test bug (copy of the RTL)
+
+   ============================================ ============================================
+   Fault                                        Outcome
+   ============================================ ============================================
+   An overrun is not counted in the first cycle Frame task fails with a counterexample at
+   of a frame in flight                         step 4; ``a_overrun_counted`` fails in the
+                                                ``overrun`` test
+   ============================================ ============================================
+
+1.5 Proof front end
+-------------------
+
+The proof front end sign-extends a one-bit select of a signed variable when
+it is cast back to the variable's signed type, where the simulators
+zero-extend it as the language requires. The pair deviation in the value
+unit was first written that way, and the deviation task failed on it. Its
+rounding bit is now built at full width, which every tool reads alike, and
+the task passes.

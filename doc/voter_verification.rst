@@ -22,30 +22,29 @@ table. Times are wall-clock times on a shared machine under load.
 
 .. table:: Formal tasks (make formal-voter)
 
-   ========= ====== ========================================= =================== ================
-   Task      Groups Property                                  Engine              Result
-   ========= ====== ========================================= =================== ================
-   frame     1      One frame done exactly GROUPS + 8 cycles  smtbmc bitwuzla     Proved, 41 s
-                    after each accepted tick and none
-                    otherwise; every other raised tick
-                    increments OVERRUN_COUNT and sets
-                    IRQ_STATUS.OVERRUN
-   frame2    2      Same                                      smtbmc bitwuzla     Proved, 52 s
-   result    2      ``result_o`` and ``fail_o`` change only   abc pdr             Proved, 41 s
-                    in the frame-done cycle
-   latch     1      A latched-out channel stays out until     abc pdr             Proved, 190 s
-                    its clear is applied
-   clear     1      CHAN_CLEAR reads back the pending set,    abc pdr             Proved, 112 s
-                    which is applied at the next accepted
-                    tick and at no other
-   reach     1      Covers: frame done after an overrun, a    smtbmc yices        Reached, 10 s
-                    valid result, a channel released
-   vote      --     Vote equals a sorted reference at a       smtbmc bitwuzla     Proved, 13 s
-                    sample width of 6 bits
-   vote_full --     Same at the full 24-bit sample width      smtbmc bitwuzla     Proved, 401 s
-   deviation --     Each usable channel's deviation is its    smtbmc bitwuzla     Proved, 16 s
-                    value minus the result, at 6 bits
-   ========= ====== ========================================= =================== ================
+   ========= ======== ========================================= =================== ================
+   Task      Size     Property                                  Engine              Result
+   ========= ======== ========================================= =================== ================
+   frame     1 group  One frame done exactly GROUPS + 8 cycles  smtbmc bitwuzla     Proved, 41 s
+                      after each accepted tick and none
+                      otherwise. Every other raised tick
+                      increments OVERRUN_COUNT and sets
+                      IRQ_STATUS.OVERRUN
+   frame2    2 groups Same                                      smtbmc bitwuzla     Proved, 52 s
+   result    2 groups ``result_o`` and ``fail_o`` change only   abc pdr             Proved, 41 s
+                      in the frame-done cycle
+   latch     1 group  A latched-out channel stays out until     abc pdr             Proved, 190 s
+                      its clear is applied
+   clear     1 group  CHAN_CLEAR reads back the pending set,    abc pdr             Proved, 112 s
+                      which is applied at the next accepted
+                      tick and at no other
+   reach     1 group  Covers of a frame done after an overrun,  smtbmc yices        Reached, 10 s
+                      a valid result and a released channel
+   vote      6 bits   Vote equals a sorted reference            smtbmc bitwuzla     Proved, 13 s
+   vote_full 24 bits  Same, at the full sample width            smtbmc bitwuzla     Proved, 401 s
+   deviation 6 bits   Each usable channel's deviation is its    smtbmc bitwuzla     Proved, 16 s
+                      value minus the result
+   ========= ======== ========================================= =================== ================
 
 Every task is an unbounded proof. The frame tasks are 12-induction (one
 group) and 14-induction (two groups), and the vote tasks 6-induction. The

@@ -314,33 +314,56 @@ module bya_voter_regs
     mapped   = 1'b0;
     writable = 1'b0;
     legal    = 1'b0;
-    rdata    = '0;
     if (block_hit) begin
       mapped   = block_mapped;
       writable = block_writable;
       legal    = block_legal;
-      rdata    = block_word;
     end else if (group_hit) begin
       mapped   = group_mapped;
       writable = 1'b1;
       legal    = group_legal;
-      rdata    = group_words[group_sel][group_reg];
-    end else if (result_hit) begin
-      mapped = 1'b1;
-      rdata  = result_words[result_sel][result_reg];
-    end else if (chan_hit) begin
+    end else if (result_hit || chan_hit) begin
       mapped   = 1'b1;
-      writable = chan_reg == REG_CHAN_STATUS[CHAN_REG_LSB-1:2];
+      writable = chan_hit && chan_reg == REG_CHAN_STATUS[CHAN_REG_LSB-1:2];
       legal    = (wdata & ~STICKY_MASK) == '0;
-      rdata    = chan_words[chan_sel][chan_reg];
     end
   end
 
   assign error = !mapped || (apb_pwrite_i && (!writable || !legal || apb_pstrb_i != '1));
 
-  assign apb_pready_o = 1'b1;
+  // Read data is selected by page alone. Every unmapped entry of the padded
+  // tables reads zero, so the slower range checks stay off this path.
+  logic block_page;
+  logic group_page;
+  logic result_page;
+  logic chan_page;
+
+  assign block_page = apb_paddr_i[APB_ADDR_W-1:8] == REG_ID[APB_ADDR_W-1:8];
+  assign group_page = apb_paddr_i[APB_ADDR_W-1:8] == REG_GROUP_BASE[APB_ADDR_W-1:8];
+  assign result_page = apb_paddr_i[APB_ADDR_W-1:RESULT_IDX_MSB+1] ==
+      REG_RESULT_BASE[APB_ADDR_W-1:RESULT_IDX_MSB+1];
+  assign chan_page = apb_paddr_i[APB_ADDR_W-1:CHAN_IDX_MSB+1] ==
+      REG_CHAN_BASE[APB_ADDR_W-1:CHAN_IDX_MSB+1];
+
+  always_comb begin
+    rdata = '0;
+    if (block_page) begin
+      rdata = block_word;
+    end
+    if (group_page) begin
+      rdata = rdata | group_words[group_sel][group_reg];
+    end
+    if (result_page) begin
+      rdata = rdata | result_words[result_sel][result_reg];
+    end
+    if (chan_page) begin
+      rdata = rdata | chan_words[chan_sel][chan_reg];
+    end
+  end
+
+  assign apb_pready_o  = 1'b1;
   assign apb_pslverr_o = access & error;
-  assign apb_prdata_o = access && !apb_pwrite_i && !error ? rdata : '0;
+  assign apb_prdata_o  = access && !apb_pwrite_i && aligned ? rdata : '0;
 
   // ==========================================================================
   // Write strobes

@@ -9,10 +9,7 @@ module bya_voter_capture
     localparam int unsigned CHANNELS = GROUP_CHANNELS * GROUPS
 ) (
     input  logic                               clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The bound assertions also use the reset, as their disable condition
     input  logic                               rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  bya_voter_sample_t [  CHANNELS-1:0] sensor_sample_i,
     input  logic              [PRESCALE_W-1:0] reg_cap_prescale_q_i,
     output bya_voter_chan_t   [  CHANNELS-1:0] cap_seq_chan_d_o,

@@ -9,10 +9,7 @@ module bya_voter_frame_seq
     localparam int unsigned CHANNELS = GROUP_CHANNELS * GROUPS
 ) (
     input  logic                           clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The bound assertions also use the reset, as their disable condition
     input  logic                           rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                           frame_sync_i,
     input  logic                           reg_seq_enable_q_i,
     input  logic                           reg_seq_tick_external_q_i,

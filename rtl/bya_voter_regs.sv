@@ -9,10 +9,7 @@ module bya_voter_regs
     localparam int unsigned CHANNELS = GROUP_CHANNELS * GROUPS
 ) (
     input  logic                                   clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The bound assertions also use the reset, as their disable condition
     input  logic                                   rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                   apb_psel_i,
     input  logic                                   apb_penable_i,
     input  logic                                   apb_pwrite_i,

@@ -10,7 +10,7 @@ VOTER_LISTS      := dv/voter/tests.list dv/voter/directed.list
 VOTER_KNOWN      := dv/voter/known_failures.list
 VOTER_GROUPS     := 4 8
 VOTER_RANDOM     := random_vote random_drift random_stale random_apb random_internal \
-                    random_sources random_reset
+                    random_sources random_reset random_faults
 VOTER_TESTS      := $(BUILD)/voter/tests.list
 VOTER_SEEDS_LIST := $(BUILD)/voter/seeds.list
 VOTER_VL_DIR     := $(BUILD)/vl/voter

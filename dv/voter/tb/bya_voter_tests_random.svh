@@ -17,6 +17,7 @@
     int unsigned ctrl_rate;
     int unsigned reset_rate;
     int unsigned dump_every;
+    int unsigned record_rate;
     bit          external;
     bit          switch_source;
   } random_profile_t;
@@ -33,6 +34,7 @@
     p.ctrl_rate     = 10;
     p.reset_rate    = 0;
     p.dump_every    = 6_000;
+    p.record_rate   = 0;
     p.external      = 1'b1;
     p.switch_source = 1'b0;
     return p;
@@ -219,6 +221,13 @@
     logic [11:0] offset;
     roll = rng.below(1024);
 
+    // Fault record and channel clears in quick turns
+    if (rng.chance(profile.record_rate)) begin
+      if (rng.chance(512)) apb_write(REG_FAULT_RECORD, FAULT_CLEAR);
+      else apb_write(REG_CHAN_CLEAR, model.latched_word());
+      return;
+    end
+
     // Reads everywhere
     if (roll >= profile.write_rate) begin
       apb_read(random_address(), data);
@@ -354,6 +363,10 @@
       "random_reset": begin
         profile.reset_rate    = 8;
         profile.switch_source = 1'b1;
+      end
+      "random_faults": begin
+        profile.fault_rate  = 700;
+        profile.record_rate = 250;
       end
       "random_long": begin
         profile.cycles        = 80_000;

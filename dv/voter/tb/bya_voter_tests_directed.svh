@@ -63,11 +63,11 @@
   // ==========================================================================
   // One external frame from idle, checking the latency of its frame done
   task automatic run_frame();
-    logic [63:0] done_before;
-    done_before = port_done_cycle;
+    longint unsigned frames_before;
+    frames_before = sb_frames;
     frame_sync_pulse();
     wait_cycles(FRAME_CYCLES + 2);
-    check(port_done_cycle != done_before && port_done_cycle == port_sync_cycle + FRAME_CYCLES,
+    check(sb_frames == frames_before + 1 && port_done_cycle == port_sync_cycle + FRAME_CYCLES,
           $sformatf("frame done in cycle %0d after a sync in cycle %0d", port_done_cycle,
                     port_sync_cycle));
   endtask
@@ -473,6 +473,57 @@
     expect_result(3, SAMPLE_MAX, 3'b111, 3'b010, 1, 0, 0);
   endtask
 
+  // One sample of value in cycle first + offset and none after, where the
+  // first cycle starts at the next rising edge. Call at a falling edge.
+  function automatic void sample_once(int unsigned channel, int value, int unsigned offset);
+    bya_voter_sensor_t sensor;
+    sensor             = sensor_default();
+    sensor.stuck       = 1'b1;
+    sensor.stuck_value = value;
+    sensor.period      = 1_000_000;
+    sensor.phase       = int'((64'd1_000_000 - ((sensors.step_count + offset) % 64'd1_000_000)) %
+                              64'd1_000_000);
+    sensors.set(channel, sensor);
+  endfunction
+
+  // With an age tick in every cycle, the snapshot age of a channel last
+  // sampled in cycle c is T - c
+  task automatic test_sample_tick_edges();
+    bya_voter_gcfg_t cfg;
+
+    directed_setup();
+    set_prescale(0);
+    cfg         = GCFG_RESET;
+    cfg.timeout = 1;
+    set_group(1, cfg);
+    cfg.timeout = 2;
+    set_group(3, cfg);
+
+    // Tick in cycle first + 5
+    @(negedge clk);
+    sample_once(0, 1500, 5);
+    sample_once(6, 3500, 6);
+    sample_once(9, 4000, 4);
+    sample_once(10, 4000, 3);
+    sync_offsets('{5});
+    wait_cycles(FRAME_CYCLES + 2);
+
+    // Sample in the tick cycle is taken, the one after it is not
+    expect_result(0, 1000, 3'b111, 3'b001, 1, 0, 0);
+    expect_word(chan_reg(0, REG_CHAN_SAMPLE), 32'd1500, "CHAN_SAMPLE[0]");
+    expect_result(2, 3000, 3'b111, 3'b000, 1, 0, 0);
+    expect_word(chan_reg(6, REG_CHAN_SAMPLE), 32'd3500, "CHAN_SAMPLE[6]");
+
+    // Sampled every cycle: age 0 at TIMEOUT 1. Ages 1 and 2 at TIMEOUT 2.
+    expect_result(1, 2000, 3'b111, 3'b000, 1, 0, 0);
+    expect_result(3, 4000, 3'b101, 3'b000, 1, 0, 0);
+    expect_chan(9, '0, 0, 0, 0, 0);
+    expect_chan(10, sticky_bit(CSTAT_STALE), 0, 0, 0, 1);
+
+    run_frame();
+    expect_result(2, 3000, 3'b111, 3'b001, 1, 0, 0);
+  endtask
+
   // ==========================================================================
   // Persistence limits
   // ==========================================================================
@@ -588,6 +639,30 @@
     expect_word(REG_FAULT_RECORD, fault_word(0, 1, 0), "FAULT_RECORD kept");
   endtask
 
+  // A clear of a channel that is not latched still zeroes its estimate and
+  // persistence count
+  task automatic test_clear_unlatched();
+    bya_voter_gcfg_t cfg;
+
+    directed_setup();
+    cfg             = GCFG_RESET;
+    cfg.drift_shift = 1;
+    set_group(0, cfg);
+    set_values(0, 1010, 1000, 1000);
+    set_faulty(2, 1000);
+    run_frame();
+    expect_drift(0, 163_840);
+    expect_chan(2, sticky_bit(CSTAT_ERROR), 0, 0, 0, 1);
+
+    // Without the clear channel 0 would move to 114,688 and channel 2 count 2
+    clear_channels(32'h5);
+    set_value(0, 1002);
+    run_frame();
+    expect_drift(0, 32_768);
+    expect_chan(2, sticky_bit(CSTAT_ERROR), 0, 0, 0, 1);
+    expect_word(REG_LATCHED, 32'h0, "LATCHED");
+  endtask
+
   // A clear completing in the tick cycle waits for the next tick
   task automatic test_clear_in_tick_cycle();
     bya_voter_gcfg_t cfg;
@@ -695,6 +770,26 @@
     frame_sync_pulse();
     wait_cycles(40);
     expect_word(REG_OVERRUN_COUNT, 32'd0, "OVERRUN_COUNT");
+  endtask
+
+  // FRAME_PERIOD written below the timer's count raises a tick at once
+  task automatic test_period_below_count();
+    logic [63:0] written;
+
+    directed_setup();
+    set_frame_period(999);
+    set_ctrl(1'b1, 1'b0);
+    wait_cycles(500);
+    set_frame_period(31);
+    written = apb_driver.last_cycle;
+    wait_cycles(FRAME_CYCLES + 2);
+    check(port_done_cycle == written + 1 + FRAME_CYCLES,
+          $sformatf("frame done in cycle %0d, FRAME_PERIOD written in cycle %0d", port_done_cycle,
+                    written));
+    expect_word(REG_FRAME_COUNT, 32'd1, "FRAME_COUNT");
+    wait_cycles(32);
+    check(port_done_cycle == written + 1 + 32 + FRAME_CYCLES,
+          $sformatf("second frame done in cycle %0d", port_done_cycle));
   endtask
 
   task automatic test_tick_switch();
@@ -1405,6 +1500,9 @@
       "drift_shift_limits":               test_drift_shift_limits();
       "timeout_edges":                    test_timeout_edges();
       "range_edges":                      test_range_edges();
+      "sample_tick_edges":                test_sample_tick_edges();
+      "clear_unlatched":                  test_clear_unlatched();
+      "period_below_count":               test_period_below_count();
       "persist_limits":                   test_persist_limits();
       "latch_both_causes":                test_latch_both_causes();
       "latch_two_channels":               test_latch_two_channels();

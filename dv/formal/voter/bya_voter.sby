@@ -3,24 +3,26 @@
 # ============================================================================
 
 [tasks]
-frame frame_files frame_mode
-frame2 frame2_files frame_mode
-result result_files pdr_mode
-latch latch_files pdr_mode
-clear clear_files pdr_mode
+frame frame_files induction
+frame2 frame2_files induction
+result result_files pdr
+latch latch_files induction
+clear clear_files induction
 reach reach_files
 
 [options]
-frame_mode: mode prove
+induction: mode prove
 frame: depth 12
 frame2: depth 14
-pdr_mode: mode prove
+latch: depth 12
+clear: depth 12
+pdr: mode prove
 reach: mode cover
 reach: depth 40
 
 [engines]
-frame_mode: smtbmc bitwuzla
-pdr_mode: abc pdr
+induction: smtbmc bitwuzla
+pdr: abc pdr
 reach: smtbmc yices
 
 [script]

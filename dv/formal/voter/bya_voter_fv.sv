@@ -203,14 +203,20 @@ module bya_voter_fv
   // Properties
   // ==========================================================================
   always_comb begin
-    if (rst_ni && CHECK_FRAME) begin
-      // the unit's control, timer, frame step and counters follow the reference
+    if (rst_ni && (CHECK_FRAME || CHECK_LATCH || CHECK_CLEAR)) begin
+      // the unit's control, timer, frame step and pending clears follow the
+      // reference, which makes the proofs inductive
       assert (u_voter.u_regs.ctrl_q.enable == enable_q);
       assert (u_voter.u_regs.ctrl_q.tick_external == external_q);
       assert (u_voter.u_regs.ctrl_q.frame_period == period_q);
       assert (u_voter.u_frame_seq.timer_q == timer_q);
       assert (u_voter.u_frame_seq.step_q == flight_q);
       assert (u_voter.u_frame_seq.in_flight_q == (flight_q != '0));
+      assert (u_voter.u_regs.clear_q == pending_q);
+      assert (u_voter.seq_vote_clear_q == applied_q);
+    end
+
+    if (rst_ni && CHECK_FRAME) begin
       assert (u_voter.u_regs.overrun_count_q == overrun_q);
       assert (u_voter.u_regs.irq_status_q[IRQ_OVERRUN] == overrun_irq_q);
 
@@ -235,7 +241,6 @@ module bya_voter_fv
     if (rst_ni && CHECK_CLEAR) begin
       // the pending set reads back, and is applied once at the next tick
       if (read && apb_paddr_i == REG_CHAN_CLEAR) assert (apb_prdata_o == APB_DATA_W'(pending_q));
-      assert (u_voter.seq_vote_clear_q == applied_q);
     end
   end
 

@@ -16,40 +16,43 @@ target. The frame, result, latch and clear tasks prove the whole voter at
 one or two groups. The vote tasks prove the value unit of the vote pipeline
 alone, which has a sample-width parameter.
 
-The results of the last run, three tasks at a time
-(``make formal-voter FORMAL_VOTER_JOBS=3``), are listed in the following
-table. Times are wall-clock times on a shared machine under load.
+The results of the last run, two tasks at a time
+(``make formal-voter``), are listed in the following table. Times are
+wall-clock times on a shared machine under load. The whole run took 8
+minutes 30 seconds.
 
 .. table:: Formal tasks (make formal-voter)
 
    ========= ======== ========================================= =================== ================
    Task      Size     Property                                  Engine              Result
    ========= ======== ========================================= =================== ================
-   frame     1 group  One frame done exactly GROUPS + 8 cycles  smtbmc bitwuzla     Proved, 41 s
+   frame     1 group  One frame done exactly GROUPS + 8 cycles  smtbmc bitwuzla     Proved, 37 s
                       after each accepted tick and none
                       otherwise. Every other raised tick
                       increments OVERRUN_COUNT and sets
                       IRQ_STATUS.OVERRUN
    frame2    2 groups Same                                      smtbmc bitwuzla     Proved, 52 s
-   result    2 groups ``result_o`` and ``fail_o`` change only   abc pdr             Proved, 41 s
+   result    2 groups ``result_o`` and ``fail_o`` change only   abc pdr             Proved, 44 s
                       in the frame-done cycle
-   latch     1 group  A latched-out channel stays out until     abc pdr             Proved, 190 s
+   latch     1 group  A latched-out channel stays out until     smtbmc bitwuzla     Proved, 23 s
                       its clear is applied
-   clear     1 group  CHAN_CLEAR reads back the pending set,    abc pdr             Proved, 112 s
+   clear     1 group  CHAN_CLEAR reads back the pending set,    smtbmc bitwuzla     Proved, 31 s
                       which is applied at the next accepted
                       tick and at no other
-   reach     1 group  Covers of a frame done after an overrun,  smtbmc yices        Reached, 10 s
+   reach     1 group  Covers of a frame done after an overrun,  smtbmc yices        Reached, 16 s
                       a valid result and a released channel
-   vote      6 bits   Vote equals a sorted reference            smtbmc bitwuzla     Proved, 13 s
+   vote      6 bits   Vote equals a sorted reference            smtbmc bitwuzla     Proved, 29 s
    vote_full 24 bits  Same, at the full sample width            smtbmc bitwuzla     Proved, 401 s
-   deviation 6 bits   Each usable channel's deviation is its    smtbmc bitwuzla     Proved, 16 s
+   deviation 6 bits   Each usable channel's deviation is its    smtbmc bitwuzla     Proved, 20 s
                       value minus the result
    ========= ======== ========================================= =================== ================
 
-Every task is an unbounded proof. The frame tasks are 12-induction (one
-group) and 14-induction (two groups), and the vote tasks 6-induction. The
-result, latch and clear tasks are proved by PDR. The reach task is a cover
-to depth 40, in which the three covers are reached at steps 11, 11 and 13.
+Every task is an unbounded proof. The frame, latch and clear tasks are
+12-induction at one group, the frame task at two groups is 14-induction,
+and the vote tasks are 6-induction. The result task is proved by PDR. The
+clear task was first run by PDR as well, and timed out after 1,200 s. The
+reach task is a cover to depth 40, in which the three covers are reached at
+steps 11, 11 and 13.
 
 1.2 Harnesses
 -------------
@@ -61,9 +64,10 @@ and IRQ_STATUS, and keeps its own period timer, frame-in-flight counter,
 overrun count, overrun interrupt bit and pending clears. Each property is an
 immediate assertion against this reference. The overrun count, the overrun
 bit and the pending clears are checked at the ports, on every APB read of
-OVERRUN_COUNT, IRQ_STATUS and CHAN_CLEAR. The frame tasks add strengthening
-invariants that tie the reference to the voter's control register, period
-timer, frame step and overrun counter. The latch task reads the latch state
+OVERRUN_COUNT, IRQ_STATUS and CHAN_CLEAR. The frame, latch and clear tasks
+add strengthening invariants that tie the reference to the voter's control
+register, period timer, frame step, pending clears and clear pulse, and the
+frame tasks also to its overrun counter and interrupt bit. The latch task reads the latch state
 at the output of the vote pipeline, and the clear task compares the clear
 pulse of the frame sequencer with the reference.
 

@@ -1415,9 +1415,9 @@
     for (int c = 1; c < 6; c++) if (c != 3) expect_drift(c, 0);
   endtask
 
-  // Longest frame period, two latch-outs in one cycle, age after reset,
-  // ENABLE and TICK_SRC acting from the next cycle
-  task automatic test_vr6_period_record_age_ctrl();
+  // Two latch-outs in one cycle, age after reset, ENABLE and TICK_SRC acting
+  // from the next cycle
+  task automatic test_vr6_record_age_ctrl();
     bya_voter_gcfg_t cfg;
     logic [63:0]     written;
 
@@ -1426,8 +1426,8 @@
     set_silent(0);
     set_silent(1);
     apply_reset();
-    cfg         = GCFG_RESET;
-    cfg.timeout = 16'hFFFF;
+    cfg           = GCFG_RESET;
+    cfg.timeout   = 16'hFFFF;
     cfg.single_ok = 1'b1;
     set_group(0, cfg);
 
@@ -1464,23 +1464,43 @@
     expect_word(REG_FAULT_RECORD, fault_word(7, 1, 1), "FAULT_RECORD");
     expect_word(REG_FAULT_FRAME, 32'd2, "FAULT_FRAME");
 
-    // Source change to the timer in mid-frame: the frame completes, the timer
-    // starts in the cycle after the write
+    // Source change in mid-frame: the frame completes, the timer runs from the
+    // cycle after the write
+    set_frame_period(31);
+    sync_and_write('{1}, 4, REG_CTRL, 32'h1);
+    written = apb_driver.last_cycle;
+    wait_cycles(32 + FRAME_CYCLES);
+    check(port_done_cycle == written + 32 + FRAME_CYCLES,
+          $sformatf("timer frame done in cycle %0d, CTRL written in cycle %0d", port_done_cycle,
+                    written));
+    expect_word(REG_FRAME_COUNT, 32'd4, "FRAME_COUNT");
+  endtask
+
+  // The longest frame period, 2^24 cycles, entered by a source change in
+  // mid-frame. This test simulates about 16.8 million cycles.
+  task automatic test_vr6_frame_period_max();
+    logic [63:0] written;
+
+    directed_setup();
+    apb_write(REG_FRAME_PERIOD, 32'h0100_0000, 1);
     apb_write(REG_FRAME_PERIOD, 32'h00FF_FFFF, 0);
     expect_word(REG_FRAME_PERIOD, 32'h00FF_FFFF, "FRAME_PERIOD");
+    run_frame();
+
+    // The frame completes and the timer starts in the cycle after the write
     sync_and_write('{1}, 4, REG_CTRL, 32'h1);
     written = apb_driver.last_cycle;
     wait_cycles(FRAME_CYCLES);
-    expect_word(REG_FRAME_COUNT, 32'd3, "FRAME_COUNT");
+    expect_word(REG_FRAME_COUNT, 32'd2, "FRAME_COUNT");
 
     // First timer tick 2^24 cycles after the write
     max_cycles = cycle + (64'd1 << 24) + 100_000;
     @(negedge clk);
     wait_cycles(int'(written + (64'd1 << 24) - 40 - cycle));
-    expect_word(REG_FRAME_COUNT, 32'd3, "FRAME_COUNT before the timer tick");
+    expect_word(REG_FRAME_COUNT, 32'd2, "FRAME_COUNT before the timer tick");
     expect_field(REG_STATUS, 32'h1, 32'h0, "STATUS.BUSY before the timer tick");
     wait_cycles(60);
-    expect_word(REG_FRAME_COUNT, 32'd4, "FRAME_COUNT after the timer tick");
+    expect_word(REG_FRAME_COUNT, 32'd3, "FRAME_COUNT after the timer tick");
     check(port_done_cycle == written + (64'd1 << 24) + FRAME_CYCLES,
           $sformatf("timer frame done in cycle %0d, CTRL written in cycle %0d", port_done_cycle,
                     written));
@@ -1528,7 +1548,8 @@
       "vr3_two_channel_exact_deviation":  test_vr3_two_channel_exact_deviation();
       "vr4_sync_in_done_cycle":           test_vr4_sync_in_done_cycle();
       "vr5_drift_wide_difference":        test_vr5_drift_wide_difference();
-      "vr6_period_record_age_ctrl":       test_vr6_period_record_age_ctrl();
+      "vr6_record_age_ctrl":              test_vr6_record_age_ctrl();
+      "vr6_frame_period_max":             test_vr6_frame_period_max();
       default:                            found = 1'b0;
     endcase
   endtask

@@ -403,4 +403,5 @@ The findings on the sensor voter are listed in the following table.
        The age resets saturated at 65,535. ENABLE and TICK_SRC act from the
        cycle after their write, and a frame in flight always completes
        (specification sections 4, 5.1, 6.6 and 7.2).
-     - Directed test ``vr6_period_record_age_ctrl``.
+     - Directed tests ``vr6_record_age_ctrl`` and
+       ``vr6_frame_period_max`` (one frame of 2^24 cycles).

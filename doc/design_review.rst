@@ -332,9 +332,11 @@ The findings of every reading and of the models are listed in the following tabl
 ==============
 
 The findings VR-1 to VR-6 were raised on the sensor voter's design, each
-with a failing case. Their fixes are part of the Biya Sensor Voter Interface Specification, and each is covered
-by a directed test of the voter's testbench, named in the table. A test
-that fails is listed with its reason in the voter's known-issues list.
+with a failing case. Their fixes are part of the Biya Sensor Voter
+Interface Specification, and each is covered by a directed test of the
+voter's testbench, named in the table. The expected values of these tests
+were worked by hand from the specification. A test that fails is listed
+with its reason in the voter's known-issues list.
 
 The findings on the sensor voter are listed in the following table.
 

@@ -283,6 +283,28 @@ module bya_voter_tb;
     end
   endtask
 
+  // Transfers with no idle cycle between them, random protection bits and
+  // read strobes
+  task automatic apb_back_to_back(logic [11:0] addr[$], logic write[$], logic [31:0] data[$],
+                                  logic [3:0] strobe[$]);
+    @(posedge clk);
+    foreach (addr[i]) begin
+      apb.psel    <= 1'b1;
+      apb.penable <= 1'b0;
+      apb.pwrite  <= write[i];
+      apb.paddr   <= addr[i];
+      apb.pwdata  <= data[i];
+      apb.pstrb   <= strobe[i];
+      apb.pprot   <= 3'(rng.below(8));
+      @(posedge clk);
+      apb.penable <= 1'b1;
+      @(posedge clk);
+    end
+    apb.psel    <= 1'b0;
+    apb.penable <= 1'b0;
+    apb.pprot   <= '0;
+  endtask
+
   // ==========================================================================
   // Configuration
   // ==========================================================================
@@ -392,6 +414,26 @@ module bya_voter_tb;
     #3 rst_n = 1'b0;
     repeat (hold) @(posedge clk);
     rst_n <= 1'b1;
+  endtask
+
+  // The access phase of this access falls in the first cycle after reset
+  task automatic apply_reset_access(int unsigned hold, logic [11:0] addr, logic write,
+                                    logic [31:0] data);
+    @(posedge clk);
+    #3 rst_n = 1'b0;
+    repeat (hold - 1) @(posedge clk);
+    apb.psel    <= 1'b1;
+    apb.penable <= 1'b0;
+    apb.pwrite  <= write;
+    apb.paddr   <= addr;
+    apb.pwdata  <= data;
+    apb.pstrb   <= 4'hF;
+    @(posedge clk);
+    rst_n       <= 1'b1;
+    apb.penable <= 1'b1;
+    @(posedge clk);
+    apb.psel    <= 1'b0;
+    apb.penable <= 1'b0;
   endtask
 
   task automatic reset_in_frame(int unsigned after_tick, int unsigned hold = 2);

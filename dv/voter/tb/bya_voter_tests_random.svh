@@ -18,6 +18,7 @@
     int unsigned reset_rate;
     int unsigned dump_every;
     int unsigned record_rate;
+    int unsigned burst_rate;
     bit          external;
     bit          switch_source;
   } random_profile_t;
@@ -35,6 +36,7 @@
     p.reset_rate    = 0;
     p.dump_every    = 6_000;
     p.record_rate   = 0;
+    p.burst_rate    = 60;
     p.external      = 1'b1;
     p.switch_source = 1'b0;
     return p;
@@ -228,6 +230,30 @@
       return;
     end
 
+    // Back-to-back transfers
+    if (rng.chance(profile.burst_rate)) begin
+      logic [11:0] addr   [$];
+      logic        write  [$];
+      logic [31:0] value  [$];
+      logic [ 3:0] strobe [$];
+      repeat (2 + rng.below(4)) begin
+        bit is_write;
+        is_write = rng.chance(300);
+        if (is_write && rng.chance(600)) begin
+          addr.push_back(rng.chance(512) ? REG_IRQ_STATUS : chan_reg(rng.below(CHANNELS),
+                                                                     REG_CHAN_STATUS));
+          value.push_back(32'(rng.below(128)));
+        end else begin
+          addr.push_back(random_address());
+          value.push_back(rng.next());
+        end
+        write.push_back(is_write);
+        strobe.push_back(is_write && rng.chance(900) ? 4'hF : 4'(rng.below(16)));
+      end
+      apb_back_to_back(addr, write, value, strobe);
+      return;
+    end
+
     // Reads everywhere
     if (roll >= profile.write_rate) begin
       apb_read(random_address(), data);
@@ -316,7 +342,8 @@
       if (rng.chance(profile.reset_rate)) begin
         for (int wait_count = 0; wait_count < 200 && !model.busy(); wait_count++) @(posedge clk);
         wait_cycles(rng.below(GROUPS + FRAME_EXTRA));
-        apply_reset(1 + rng.below(3));
+        if (rng.chance(512)) apply_reset(1 + rng.below(3));
+        else apply_reset_access(2 + rng.below(2), random_address(), rng.chance(512), rng.next());
         random_setup();
       end
 

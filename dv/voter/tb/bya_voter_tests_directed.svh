@@ -374,6 +374,32 @@
     expect_word(REG_LATCHED, 32'h0, "LATCHED");
   endtask
 
+  // Deviations of exactly plus and minus DEV_LIMIT agree, one more does not
+  task automatic test_dev_limit_edges();
+    bya_voter_gcfg_t cfg;
+
+    directed_setup();
+    cfg           = GCFG_RESET;
+    cfg.dev_limit = 24'h7F_FFFF;
+    set_group(2, cfg);
+    set_values(0, 1000, 1064, 936);
+    set_values(1, 2000, 2065, 1935);
+    set_values(2, SAMPLE_MAX, SAMPLE_MIN, 0);
+    run_frame();
+
+    expect_result(0, 1000, 3'b111, 3'b000, 1, 0, 0);
+    expect_result(1, 2000, 3'b111, 3'b110, 1, 0, 0);
+
+    // Deviations 2^23 - 1 and -2^23 at a limit of 2^23 - 1, both estimates
+    // past DRIFT_LIMIT at DRIFT_SHIFT 8
+    expect_result(2, 0, 3'b111, 3'b010, 1, 0, 0);
+    expect_drift(6, 64'sd2147483392);
+    expect_drift(7, -64'sd2147483648);
+    expect_chan(6, sticky_bit(CSTAT_DRIFT_WARN), 1, 0, 1, 0);
+    expect_chan(7, sticky_bit(CSTAT_DISAGREE) | sticky_bit(CSTAT_DRIFT_WARN), 1, 0, 1, 1);
+    expect_word(REG_FAULT_RECORD, fault_word(6, 0, 1), "FAULT_RECORD");
+  endtask
+
   // DRIFT_SHIFT 0 and 15 with opposite full-range deviations in two frames
   task automatic test_drift_shift_limits();
     bya_voter_gcfg_t cfg;
@@ -1517,6 +1543,7 @@
       "vote_two":                         test_vote_two();
       "vote_one_none":                    test_vote_one_none();
       "extreme_samples":                  test_extreme_samples();
+      "dev_limit_edges":                  test_dev_limit_edges();
       "drift_shift_limits":               test_drift_shift_limits();
       "timeout_edges":                    test_timeout_edges();
       "range_edges":                      test_range_edges();

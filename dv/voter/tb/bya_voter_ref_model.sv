@@ -5,115 +5,114 @@
 package bya_voter_ref_pkg;
   import bya_voter_pkg::*;
 
-  localparam int          AGE_MAX     = (1 << AGE_W) - 1;
-  localparam int unsigned CMD_NONE    = 0;
+  localparam int AGE_MAX = (1 << AGE_W) - 1;
   localparam logic [31:0] FAULT_CLEAR = 32'h8000_0000;
 
   // ==========================================================================
   // Frame work computed at the accepted tick
   // ==========================================================================
   typedef struct {
-    bit                    enabled;
-    bya_voter_result_t     result;
-    bit                    failed;
-    bit                    latched       [GROUP_CHANNELS];
-    bit                    cause_persist [GROUP_CHANNELS];
-    bit                    cause_drift   [GROUP_CHANNELS];
-    int                    persist_count [GROUP_CHANNELS];
-    longint                drift         [GROUP_CHANNELS];
-    logic [CSTAT_STICKY_W-1:0] sticky    [GROUP_CHANNELS];
-    bit                    latch_persist [GROUP_CHANNELS];
-    bit                    latch_drift   [GROUP_CHANNELS];
-    bit                    drift_warn    [GROUP_CHANNELS];
+    bit                        enabled;
+    bya_voter_result_t         result;
+    bit                        failed;
+    bit                        latched[GROUP_CHANNELS];
+    bit                        cause_persist[GROUP_CHANNELS];
+    bit                        cause_drift[GROUP_CHANNELS];
+    int                        persist_count[GROUP_CHANNELS];
+    longint                    drift[GROUP_CHANNELS];
+    logic [CSTAT_STICKY_W-1:0] sticky[GROUP_CHANNELS];
+    bit                        latch_persist[GROUP_CHANNELS];
+    bit                        latch_drift[GROUP_CHANNELS];
+    bit                        drift_warn[GROUP_CHANNELS];
   } group_work_t;
 
   class bya_voter_ref_model;
-    int unsigned groups;
-    int unsigned channels;
+    int unsigned                            groups;
+    int unsigned                            channels;
 
     // ========================================================================
     // State
     // ========================================================================
     // Capture
-    logic signed [SAMPLE_W-1:0] sample        [CHANNELS_MAX];
-    bit                         sample_error  [CHANNELS_MAX];
-    int                         age           [CHANNELS_MAX];
-    int unsigned                prescale_count;
+    logic signed       [      SAMPLE_W-1:0] sample              [      CHANNELS_MAX];
+    bit                                     sample_error        [      CHANNELS_MAX];
+    int                                     age                 [      CHANNELS_MAX];
+    int unsigned                            prescale_count;
 
     // Time base and control registers
-    bit                         enable;
-    bit                         tick_external;
-    int unsigned                frame_period;
-    int unsigned                prescale;
-    int unsigned                timer;
+    bit                                     enable;
+    bit                                     tick_external;
+    int unsigned                            frame_period;
+    int unsigned                            prescale;
+    int unsigned                            timer;
 
     // Shadowed registers and their shadows
-    logic [31:0]                chan_enable;
-    logic [31:0]                group_enable;
-    bya_voter_gcfg_t            gcfg          [GROUPS_MAX];
-    logic [31:0]                chan_enable_shadow;
-    logic [31:0]                group_enable_shadow;
-    bya_voter_gcfg_t            gcfg_shadow   [GROUPS_MAX];
+    logic              [              31:0] chan_enable;
+    logic              [              31:0] group_enable;
+    bya_voter_gcfg_t                        gcfg                [        GROUPS_MAX];
+    logic              [              31:0] chan_enable_shadow;
+    logic              [              31:0] group_enable_shadow;
+    bya_voter_gcfg_t                        gcfg_shadow         [        GROUPS_MAX];
 
     // Channel state
-    bit                         latched       [CHANNELS_MAX];
-    bit                         cause_persist [CHANNELS_MAX];
-    bit                         cause_drift   [CHANNELS_MAX];
-    int                         persist_count [CHANNELS_MAX];
-    longint                     drift         [CHANNELS_MAX];
-    logic [CSTAT_STICKY_W-1:0]  sticky        [CHANNELS_MAX];
-    logic [31:0]                pending_clear;
+    bit                                     latched             [      CHANNELS_MAX];
+    bit                                     cause_persist       [      CHANNELS_MAX];
+    bit                                     cause_drift         [      CHANNELS_MAX];
+    int                                     persist_count       [      CHANNELS_MAX];
+    longint                                 drift               [      CHANNELS_MAX];
+    logic              [CSTAT_STICKY_W-1:0] sticky              [      CHANNELS_MAX];
+    logic              [              31:0] pending_clear;
 
     // Frame in flight: cycles since its tick, zero when idle
-    int unsigned                frame_step;
-    group_work_t                work          [GROUPS_MAX];
-    bit                         work_fail;
-    logic [31:0]                work_frame_number;
+    int unsigned                            frame_step;
+    group_work_t                            work                [        GROUPS_MAX];
+    bit                                     work_fail;
+    logic              [              31:0] work_frame_number;
 
     // Frame-level results and counters
-    bya_voter_result_t          result        [GROUPS_MAX];
-    bit                         fail;
-    logic [31:0]                frame_count;
-    logic [31:0]                overrun_count;
-    logic [31:0]                fault_record;
-    logic [31:0]                fault_frame;
-    logic [IRQ_W-1:0]           irq_status;
-    logic [IRQ_W-1:0]           irq_enable;
+    bya_voter_result_t                      result              [        GROUPS_MAX];
+    bit                                     fail;
+    logic              [              31:0] frame_count;
+    logic              [              31:0] overrun_count;
+    logic              [              31:0] fault_record;
+    logic              [              31:0] fault_frame;
+    logic              [         IRQ_W-1:0] irq_status;
+    logic              [         IRQ_W-1:0] irq_enable;
 
     // ========================================================================
     // Inputs of one cycle
     // ========================================================================
-    bya_voter_sample_t          in_sample     [CHANNELS_MAX];
-    bit                         in_frame_sync;
-    bit                         in_apb_access;
-    bit                         in_apb_write;
-    logic [APB_ADDR_W-1:0]      in_apb_addr;
-    logic [APB_DATA_W-1:0]      in_apb_wdata;
-    logic [APB_STRB_W-1:0]      in_apb_strb;
+    bya_voter_sample_t                      in_sample           [      CHANNELS_MAX];
+    bit                                     in_frame_sync;
+    bit                                     in_apb_access;
+    bit                                     in_apb_write;
+    logic              [    APB_ADDR_W-1:0] in_apb_addr;
+    logic              [    APB_DATA_W-1:0] in_apb_wdata;
+    logic              [    APB_STRB_W-1:0] in_apb_strb;
 
     // Events of the last step, for tests and coverage
-    bit                         last_tick_accepted;
-    bit                         last_tick_dropped;
-    int unsigned                frames_done;
-    int unsigned                ticks_dropped;
-    int unsigned                latch_outs;
-    bit                         fault_taken;
-    bit                         verbose;
+    bit                                     last_tick_accepted;
+    bit                                     last_tick_dropped;
+    int unsigned                            frames_done;
+    int unsigned                            ticks_dropped;
+    int unsigned                            latch_outs;
+    bit                                     fault_taken;
+    bit                                     verbose;
 
     // Event counts for the test summary
-    int unsigned                seen_usable   [GROUP_CHANNELS + 1];
-    int unsigned                seen_pair_fail;
-    int unsigned                seen_degraded;
-    int unsigned                seen_disagree;
-    int unsigned                seen_persist;
-    int unsigned                seen_drift_latch;
-    int unsigned                seen_both_causes;
-    int unsigned                seen_drift_warn;
-    int unsigned                seen_drift_update;
-    int unsigned                seen_clears;
-    int unsigned                seen_bubbles;
-    int unsigned                seen_set_and_clear;
-    int unsigned                seen_fault_records;
+    int unsigned                            seen_usable         [GROUP_CHANNELS + 1];
+    int unsigned                            seen_pair_fail;
+    int unsigned                            seen_degraded;
+    int unsigned                            seen_disagree;
+    int unsigned                            seen_persist;
+    int unsigned                            seen_drift_latch;
+    int unsigned                            seen_both_causes;
+    int unsigned                            seen_drift_warn;
+    int unsigned                            seen_drift_update;
+    int unsigned                            seen_clears;
+    int unsigned                            seen_bubbles;
+    int unsigned                            seen_set_and_clear;
+    int unsigned                            seen_fault_records;
 
     function new(int unsigned groups);
       this.groups   = groups;
@@ -124,18 +123,34 @@ package bya_voter_ref_pkg;
     // ========================================================================
     // Reset
     // ========================================================================
-    logic [CSTAT_STICKY_W-1:0]  sticky_clear_now [CHANNELS_MAX];
+    logic [CSTAT_STICKY_W-1:0] sticky_clear_now[CHANNELS_MAX];
 
     function string summary();
-      return $sformatf({"COVER usable0=%0d usable1=%0d usable2=%0d usable3=%0d pair_fail=%0d degraded=%0d ",
-                        "disagree=%0d persist=%0d drift_latch=%0d both=%0d drift_warn=%0d ",
-                        "drift_update=%0d clears=%0d bubbles=%0d set_clear=%0d fault_records=%0d ",
-                        "dropped=%0d"},
-                       seen_usable[0], seen_usable[1], seen_usable[2], seen_usable[3],
-                       seen_pair_fail, seen_degraded, seen_disagree, seen_persist,
-                       seen_drift_latch, seen_both_causes, seen_drift_warn, seen_drift_update,
-                       seen_clears, seen_bubbles, seen_set_and_clear, seen_fault_records,
-                       ticks_dropped);
+      return $sformatf(
+          {
+            "COVER usable0=%0d usable1=%0d usable2=%0d usable3=%0d pair_fail=%0d degraded=%0d ",
+            "disagree=%0d persist=%0d drift_latch=%0d both=%0d drift_warn=%0d ",
+            "drift_update=%0d clears=%0d bubbles=%0d set_clear=%0d fault_records=%0d ",
+            "dropped=%0d"
+          },
+          seen_usable[0],
+          seen_usable[1],
+          seen_usable[2],
+          seen_usable[3],
+          seen_pair_fail,
+          seen_degraded,
+          seen_disagree,
+          seen_persist,
+          seen_drift_latch,
+          seen_both_causes,
+          seen_drift_warn,
+          seen_drift_update,
+          seen_clears,
+          seen_bubbles,
+          seen_set_and_clear,
+          seen_fault_records,
+          ticks_dropped
+      );
     endfunction
 
     function void reset();
@@ -307,32 +322,32 @@ package bya_voter_ref_pkg;
 
     function logic [31:0] gcfg_word(bya_voter_gcfg_t cfg);
       logic [31:0] word;
-      word                                     = '0;
-      word[GCFG_PERSIST_LSB+:PERSIST_W]        = cfg.persist;
-      word[GCFG_SHIFT_LSB+:SHIFT_W]            = cfg.drift_shift;
-      word[GCFG_SINGLE_OK]                     = cfg.single_ok;
+      word                              = '0;
+      word[GCFG_PERSIST_LSB+:PERSIST_W] = cfg.persist;
+      word[GCFG_SHIFT_LSB+:SHIFT_W]     = cfg.drift_shift;
+      word[GCFG_SINGLE_OK]              = cfg.single_ok;
       return word;
     endfunction
 
     function logic [31:0] result_status_word(bya_voter_result_t r);
       logic [31:0] word;
-      word                                        = '0;
-      word[RSTAT_VALID]                           = r.valid;
-      word[RSTAT_DEGRADED]                        = r.degraded;
-      word[RSTAT_FAIL]                            = r.fail;
-      word[RSTAT_USABLE_LSB+:GROUP_CHANNELS]      = r.usable;
-      word[RSTAT_DISAGREE_LSB+:GROUP_CHANNELS]    = r.disagree;
+      word                                     = '0;
+      word[RSTAT_VALID]                        = r.valid;
+      word[RSTAT_DEGRADED]                     = r.degraded;
+      word[RSTAT_FAIL]                         = r.fail;
+      word[RSTAT_USABLE_LSB+:GROUP_CHANNELS]   = r.usable;
+      word[RSTAT_DISAGREE_LSB+:GROUP_CHANNELS] = r.disagree;
       return word;
     endfunction
 
     function logic [31:0] chan_status_word(int unsigned c);
       logic [31:0] word;
-      word                                  = '0;
-      word[CSTAT_STICKY_W-1:0]              = sticky[c];
-      word[CSTAT_LATCHED]                   = latched[c];
-      word[CSTAT_CAUSE_PERSIST]             = cause_persist[c];
-      word[CSTAT_CAUSE_DRIFT]               = cause_drift[c];
-      word[CSTAT_PERSIST_LSB+:PERSIST_W]    = PERSIST_W'(persist_count[c]);
+      word                               = '0;
+      word[CSTAT_STICKY_W-1:0]           = sticky[c];
+      word[CSTAT_LATCHED]                = latched[c];
+      word[CSTAT_CAUSE_PERSIST]          = cause_persist[c];
+      word[CSTAT_CAUSE_DRIFT]            = cause_drift[c];
+      word[CSTAT_PERSIST_LSB+:PERSIST_W] = PERSIST_W'(persist_count[c]);
       return word;
     endfunction
 
@@ -348,7 +363,9 @@ package bya_voter_ref_pkg;
       int unsigned index;
       logic [63:0] estimate;
       error = 1'b0;
-      case (decode(addr, index))
+      case (decode(
+          addr, index
+      ))
         R_ID:            return VOTER_ID;
         R_VERSION:       return VOTER_VERSION;
         R_CONFIG:        return (32'(channels) << 8) | 32'(groups);
@@ -492,16 +509,16 @@ package bya_voter_ref_pkg;
         bit          cond_disabled;
         bit          cond_stale;
         bit          cond_range;
-        ch            = g * GROUP_CHANNELS + c;
-        value[c]      = longint'(signed'(snap_value[ch].value));
+        ch = g * GROUP_CHANNELS + c;
+        value[c] = longint'(signed'(snap_value[ch].value));
         cond_disabled = !chan_enable_shadow[ch];
-        cond_stale    = snap_age[ch] >= int'(cfg.timeout);
+        cond_stale = snap_age[ch] >= int'(cfg.timeout);
         cond_range    = value[c] < longint'(signed'(cfg.range_min)) ||
                         value[c] > longint'(signed'(cfg.range_max));
-        w.sticky[c][CSTAT_ERROR]       = snap_error[ch];
-        w.sticky[c][CSTAT_STALE]       = cond_stale;
-        w.sticky[c][CSTAT_RANGE]       = cond_range;
-        w.sticky[c][CSTAT_DISABLED]    = cond_disabled;
+        w.sticky[c][CSTAT_ERROR] = snap_error[ch];
+        w.sticky[c][CSTAT_STALE] = cond_stale;
+        w.sticky[c][CSTAT_RANGE] = cond_range;
+        w.sticky[c][CSTAT_DISABLED] = cond_disabled;
         w.sticky[c][CSTAT_LATCHED_OUT] = w.latched[c];
         usable[c] = !cond_disabled && !w.latched[c] && !snap_error[ch] && !cond_stale && !cond_range;
         disagree[c] = 1'b0;
@@ -582,14 +599,14 @@ package bya_voter_ref_pkg;
         if (usable[c] && drift_ok) begin
           longint warn_at;
           longint limit_at;
-          dev      = value[c] - vote;
-          target   = dev <<< DRIFT_FRAC_W;
-          diff     = target - w.drift[c];
-          w.drift[c] = w.drift[c] + (diff >>> cfg.drift_shift);
-          warn_at  = longint'(cfg.drift_warn) <<< DRIFT_FRAC_W;
-          limit_at = longint'(cfg.drift_limit) <<< DRIFT_FRAC_W;
-          w.drift_warn[c]  = w.drift[c] > warn_at || w.drift[c] < -warn_at;
-          w.latch_drift[c] = w.drift[c] > limit_at || w.drift[c] < -limit_at;
+          dev                           = value[c] - vote;
+          target                        = dev <<< DRIFT_FRAC_W;
+          diff                          = target - w.drift[c];
+          w.drift[c]                    = w.drift[c] + (diff >>> cfg.drift_shift);
+          warn_at                       = longint'(cfg.drift_warn) <<< DRIFT_FRAC_W;
+          limit_at                      = longint'(cfg.drift_limit) <<< DRIFT_FRAC_W;
+          w.drift_warn[c]               = w.drift[c] > warn_at || w.drift[c] < -warn_at;
+          w.latch_drift[c]              = w.drift[c] > limit_at || w.drift[c] < -limit_at;
           w.sticky[c][CSTAT_DRIFT_WARN] = w.drift_warn[c];
         end
 
@@ -602,10 +619,11 @@ package bya_voter_ref_pkg;
 
       if (verbose) begin
         $display("MODEL group %0d values %0d %0d %0d usable %b%b%b vote %0d valid %b fail %b", g,
-                 value[0], value[1], value[2], usable[2], usable[1], usable[0], vote, valid, failed);
+                 value[0], value[1], value[2], usable[2], usable[1], usable[0], vote, valid,
+                 failed);
         for (int c = 0; c < GROUP_CHANNELS; c++) begin
           $display("MODEL   channel %0d age %0d sticky %b count %0d drift %0d latched %b", c,
-                   snap_age[g * GROUP_CHANNELS + c], w.sticky[c], w.persist_count[c], w.drift[c],
+                   snap_age[g*GROUP_CHANNELS+c], w.sticky[c], w.persist_count[c], w.drift[c],
                    w.latched[c]);
         end
       end
@@ -636,31 +654,32 @@ package bya_voter_ref_pkg;
     // One clock cycle
     // ========================================================================
     function void step();
-      bit                         age_tick;
-      bit                         raised;
-      bit                         accepted;
-      bit                         write_ok;
-      int unsigned                index;
-      reg_e                       which;
-      logic [31:0]                data;
-      logic [IRQ_W-1:0]           irq_set;
-      logic [IRQ_W-1:0]           irq_clear;
-      logic [CSTAT_STICKY_W-1:0]  sticky_clear [CHANNELS_MAX];
-      bit                         fault_clear;
-      logic [31:0]                clear_write;
-      bya_voter_sample_t          snap_value   [CHANNELS_MAX];
-      bit                         snap_error   [CHANNELS_MAX];
-      int                         snap_age     [CHANNELS_MAX];
-      int unsigned                next_timer;
-      int unsigned                next_prescale_count;
-      int unsigned                next_frame_step;
+      bit                                     age_tick;
+      bit                                     raised;
+      bit                                     accepted;
+      bit                                     write_ok;
+      int unsigned                            index;
+      reg_e                                   which;
+      logic              [              31:0] data;
+      logic              [         IRQ_W-1:0] irq_set;
+      logic              [         IRQ_W-1:0] irq_clear;
+      logic              [CSTAT_STICKY_W-1:0] sticky_clear        [CHANNELS_MAX];
+      bit                                     fault_clear;
+      logic              [              31:0] clear_write;
+      bya_voter_sample_t                      snap_value          [CHANNELS_MAX];
+      bit                                     snap_error          [CHANNELS_MAX];
+      int                                     snap_age            [CHANNELS_MAX];
+      int unsigned                            next_timer;
+      int unsigned                            next_prescale_count;
+      int unsigned                            next_frame_step;
 
       // Write decode
-      write_ok = in_apb_access && in_apb_write && !write_error(in_apb_addr, in_apb_wdata, in_apb_strb);
-      which    = write_ok ? decode(in_apb_addr, index) : R_NONE;
-      data     = in_apb_wdata;
-      irq_set     = '0;
-      irq_clear   = (which == R_IRQ_STATUS) ? IRQ_W'(data) : '0;
+      write_ok = in_apb_access && in_apb_write &&
+          !write_error(in_apb_addr, in_apb_wdata, in_apb_strb);
+      which = write_ok ? decode(in_apb_addr, index) : R_NONE;
+      data = in_apb_wdata;
+      irq_set = '0;
+      irq_clear = (which == R_IRQ_STATUS) ? IRQ_W'(data) : '0;
       fault_clear = (which == R_FAULT_RECORD) && data[FAULT_VALID];
       clear_write = (which == R_CHAN_CLEAR) ? data : '0;
       for (int c = 0; c < CHANNELS_MAX; c++) sticky_clear[c] = '0;
@@ -684,9 +703,9 @@ package bya_voter_ref_pkg;
       end
 
       // Ticks
-      raised     = enable && (tick_external ? in_frame_sync : timer >= frame_period);
-      next_timer = (enable && !tick_external) ? (raised ? 0 : timer + 1) : 0;
-      accepted   = raised && frame_step == 0;
+      raised             = enable && (tick_external ? in_frame_sync : timer >= frame_period);
+      next_timer         = (enable && !tick_external) ? (raised ? 0 : timer + 1) : 0;
+      accepted           = raised && frame_step == 0;
       last_tick_accepted = accepted;
       last_tick_dropped  = raised && !accepted;
       if (raised && !accepted) begin
@@ -700,8 +719,8 @@ package bya_voter_ref_pkg;
       sticky_clear_now = sticky_clear;
 
       // Commits of the frame in flight
-      fault_taken     = 1'b0;
-      next_frame_step = 0;
+      fault_taken      = 1'b0;
+      next_frame_step  = 0;
       if (frame_step != 0) begin
         int g;
         g = int'(frame_step) - int'(COMMIT_LEAD);
@@ -787,7 +806,7 @@ package bya_voter_ref_pkg;
         R_RANGE_MAX:    gcfg[index].range_max = SAMPLE_W'(data);
         R_DRIFT_WARN:   gcfg[index].drift_warn = LIMIT_W'(data);
         R_DRIFT_LIMIT:  gcfg[index].drift_limit = LIMIT_W'(data);
-        default: ;
+        default:        ;
       endcase
     endfunction
 
@@ -811,20 +830,20 @@ package bya_voter_ref_pkg;
           irq_set[IRQ_LATCH_OUT] = 1'b1;
           latch_outs++;
           if (!recorded && (!fault_record[FAULT_VALID] || fault_clear)) begin
-            fault_record                         = '0;
-            fault_record[FAULT_VALID]            = 1'b1;
+            fault_record                                   = '0;
+            fault_record[FAULT_VALID]                      = 1'b1;
             fault_record[FAULT_CHANNEL_LSB+:CHANNEL_IDX_W] = CHANNEL_IDX_W'(ch);
-            fault_record[FAULT_CAUSE_PERSIST]    = w.latch_persist[c];
-            fault_record[FAULT_CAUSE_DRIFT]      = w.latch_drift[c];
-            fault_frame                          = work_frame_number;
+            fault_record[FAULT_CAUSE_PERSIST]              = w.latch_persist[c];
+            fault_record[FAULT_CAUSE_DRIFT]                = w.latch_drift[c];
+            fault_frame                                    = work_frame_number;
             seen_fault_records++;
-            recorded                             = 1'b1;
+            recorded = 1'b1;
           end
         end
       end
       if (recorded) fault_taken = 1'b1;
       for (int c = 0; c < GROUP_CHANNELS; c++) begin
-        if ((w.sticky[c] & sticky_clear_now[g * GROUP_CHANNELS + c]) != '0) seen_set_and_clear++;
+        if ((w.sticky[c] & sticky_clear_now[g*GROUP_CHANNELS+c]) != '0) seen_set_and_clear++;
       end
     endfunction
 

@@ -71,16 +71,16 @@ module bya_voter_tb;
   // ==========================================================================
   // Test state
   // ==========================================================================
-  string               test_name;
-  int unsigned         seed;
-  bya_voter_rng        rng;
-  bya_voter_rng        sync_rng;
-  bya_voter_sensors    sensors;
-  bya_voter_ref_model  model;
-  bya_apb_driver       apb_driver;
-  int                  tb_errors;
-  bit                  test_done;
-  longint unsigned     max_cycles = 200_000;
+  string              test_name;
+  int unsigned        seed;
+  bya_voter_rng       rng;
+  bya_voter_rng       sync_rng;
+  bya_voter_sensors   sensors;
+  bya_voter_ref_model model;
+  bya_apb_driver      apb_driver;
+  int                 tb_errors;
+  bit                 test_done;
+  longint unsigned    max_cycles = 200_000;
 
   function automatic void tb_error(string text);
     if (tb_errors < 30) $display("ERROR: tb: %s (cycle %0d)", text, cycle);
@@ -128,20 +128,20 @@ module bya_voter_tb;
   // ==========================================================================
   // Every output is compared in the middle of every cycle against the model's
   // state for that cycle, then the model takes the cycle's inputs.
-  bit              model_live;
-  int unsigned     sb_errors;
-  longint unsigned sb_cycles;
-  longint unsigned sb_frames;
-  longint unsigned sb_reads;
-  longint unsigned sb_writes;
-  longint unsigned sb_slverr;
-  longint unsigned ticks_accepted;
-  longint unsigned ticks_dropped;
-  logic    [63:0]  digest = 64'hCBF2_9CE4_8422_2325;
-  logic    [63:0]  last_tick_cycle;
-  logic    [63:0]  port_sync_cycle;
-  logic    [63:0]  port_done_cycle;
-  logic    [63:0]  port_done_cycles [$];
+  bit                     model_live;
+  int unsigned            sb_errors;
+  longint unsigned        sb_cycles;
+  longint unsigned        sb_frames;
+  longint unsigned        sb_reads;
+  longint unsigned        sb_writes;
+  longint unsigned        sb_slverr;
+  longint unsigned        ticks_accepted;
+  longint unsigned        ticks_dropped;
+  logic            [63:0] digest = 64'hCBF2_9CE4_8422_2325;
+  logic            [63:0] last_tick_cycle;
+  logic            [63:0] port_sync_cycle;
+  logic            [63:0] port_done_cycle;
+  logic            [63:0] port_done_cycles                 [$];
 
   function automatic void sb_error(string text);
     if (sb_errors < 30) $display("ERROR: scoreboard: %s (cycle %0d)", text, cycle);
@@ -179,19 +179,32 @@ module bya_voter_tb;
         sb_writes++;
         want_error = model.write_error(apb.paddr, apb.pwdata, apb.pstrb);
         if (model.verbose) begin
-          $display("WRITE 0x%03x 0x%08x strobe %h cycle %0d", apb.paddr, apb.pwdata, apb.pstrb, cycle);
+          $display("WRITE 0x%03x 0x%08x strobe %h cycle %0d", apb.paddr, apb.pwdata, apb.pstrb,
+                   cycle);
         end
         if (apb.pslverr !== want_error) begin
-          sb_error($sformatf("write 0x%03x = 0x%08x strobe %h: PSLVERR %b, expected %b", apb.paddr,
-                             apb.pwdata, apb.pstrb, apb.pslverr, want_error));
+          sb_error($sformatf(
+                   "write 0x%03x = 0x%08x strobe %h: PSLVERR %b, expected %b",
+                   apb.paddr,
+                   apb.pwdata,
+                   apb.pstrb,
+                   apb.pslverr,
+                   want_error
+                   ));
         end
       end else begin
         sb_reads++;
         want_data = model.read(apb.paddr, want_error);
         if (model.verbose) $display("READ 0x%03x 0x%08x cycle %0d", apb.paddr, apb.prdata, cycle);
         if (apb.pslverr !== want_error || apb.prdata !== want_data) begin
-          sb_error($sformatf("read 0x%03x: 0x%08x PSLVERR %b, expected 0x%08x PSLVERR %b",
-                             apb.paddr, apb.prdata, apb.pslverr, want_data, want_error));
+          sb_error($sformatf(
+                   "read 0x%03x: 0x%08x PSLVERR %b, expected 0x%08x PSLVERR %b",
+                   apb.paddr,
+                   apb.prdata,
+                   apb.pslverr,
+                   want_data,
+                   want_error
+                   ));
         end
       end
       if (apb.pslverr === 1'b1) sb_slverr++;
@@ -251,8 +264,9 @@ module bya_voter_tb;
     logic        slverr;
     apb_access(addr, 1'b1, data, 4'hF, unused_data, slverr);
     if (expect_error >= 0 && slverr !== expect_error[0]) begin
-      tb_error($sformatf("write 0x%03x = 0x%08x: PSLVERR %b, expected %0d", addr, data, slverr,
-                         expect_error));
+      tb_error($sformatf(
+               "write 0x%03x = 0x%08x: PSLVERR %b, expected %0d", addr, data, slverr, expect_error
+               ));
     end
   endtask
 
@@ -262,8 +276,9 @@ module bya_voter_tb;
     logic        slverr;
     apb_access(addr, 1'b1, data, strobe, unused_data, slverr);
     if (expect_error >= 0 && slverr !== expect_error[0]) begin
-      tb_error($sformatf("write 0x%03x strobe %h: PSLVERR %b, expected %0d", addr, strobe, slverr,
-                         expect_error));
+      tb_error(
+          $sformatf(
+          "write 0x%03x strobe %h: PSLVERR %b, expected %0d", addr, strobe, slverr, expect_error));
     end
   endtask
 
@@ -446,9 +461,9 @@ module bya_voter_tb;
   // Register dump
   // ==========================================================================
   task automatic dump_compare();
-    logic [31:0]      data;
-    logic [11:0]      addr [$];
-    int unsigned      errors_before;
+    logic        [31:0] data;
+    logic        [11:0] addr          [$];
+    int unsigned        errors_before;
 
     for (int a = 'h000; a <= 'h044; a += 4) addr.push_back(12'(a));
     for (int g = 0; g <= GROUPS && g < GROUPS_MAX; g++) begin
@@ -466,8 +481,8 @@ module bya_voter_tb;
 
     errors_before = sb_errors;
     foreach (addr[i]) apb_read(addr[i], data);
-    $display("DUMP %0d registers read, %0d mismatches (cycle %0d)", addr.size(), sb_errors - errors_before,
-             cycle);
+    $display("DUMP %0d registers read, %0d mismatches (cycle %0d)", addr.size(),
+             sb_errors - errors_before, cycle);
   endtask
 
   // ==========================================================================
@@ -494,9 +509,10 @@ module bya_voter_tb;
     if (test_done) return;
     test_done = 1'b1;
     if (sb_cycles == 0) tb_error("the scoreboard compared no cycle");
-    $display("SCOREBOARD cycles=%0d frames=%0d reads=%0d writes=%0d slverr=%0d ticks=%0d dropped=%0d errors=%0d",
-             sb_cycles, sb_frames, sb_reads, sb_writes, sb_slverr, ticks_accepted, ticks_dropped,
-             sb_errors);
+    $display(
+        "SCOREBOARD cycles=%0d frames=%0d reads=%0d writes=%0d slverr=%0d ticks=%0d dropped=%0d errors=%0d",
+        sb_cycles, sb_frames, sb_reads, sb_writes, sb_slverr, ticks_accepted, ticks_dropped,
+        sb_errors);
     $display("%s", model.summary());
     $display("DIGEST %016x", digest);
     if (total_errors() == 0) $display("TEST PASSED: %s", test_name);
@@ -523,12 +539,12 @@ module bya_voter_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "directed_smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rng        = new(seed);
-    sync_rng   = new(seed ^ 32'h0000_5C5C);
-    sensors    = new(CHANNELS, seed);
-    model      = new(GROUPS);
+    rng           = new(seed);
+    sync_rng      = new(seed ^ 32'h0000_5C5C);
+    sensors       = new(CHANNELS, seed);
+    model         = new(GROUPS);
     model.verbose = $test$plusargs("VERBOSE");
-    apb_driver = new(apb);
+    apb_driver    = new(apb);
     apb_driver.idle();
 
     repeat (3) @(posedge clk);

@@ -53,15 +53,15 @@ package bya_voter_tb_pkg;
   // ==========================================================================
   // Slopes are in 2^-16 LSB per cycle and rates in 1/1024 per due sample.
   typedef struct {
-    int  period;
-    int  phase;
-    int  offset;
-    int  noise;
-    int  slope;
-    int  error_rate;
-    int  dropout_rate;
-    bit  stuck;
-    int  stuck_value;
+    int period;
+    int phase;
+    int offset;
+    int noise;
+    int slope;
+    int error_rate;
+    int dropout_rate;
+    bit stuck;
+    int stuck_value;
   } bya_voter_sensor_t;
 
   function automatic bya_voter_sensor_t sensor_default();
@@ -94,8 +94,8 @@ package bya_voter_tb_pkg;
     bya_voter_rng      rng;
     bya_voter_sensor_t sensor     [CHANNELS_MAX];
     longint            ramp       [CHANNELS_MAX];
-    longint            truth      [GROUPS_MAX];
-    int                truth_slope[GROUPS_MAX];
+    longint            truth      [  GROUPS_MAX];
+    int                truth_slope[  GROUPS_MAX];
     longint unsigned   step_count;
     bya_voter_sample_t sample     [CHANNELS_MAX];
 
@@ -145,7 +145,7 @@ package bya_voter_tb_pkg;
         due = (s.period > 0) && (((step_count + longint'(s.phase)) % longint'(s.period)) == 0);
 
         if (s.stuck) value = s.stuck_value;
-        else value = (truth[c / 3] >>> 16) + s.offset + (ramp[c] >>> 16) + noise_draw;
+        else value = (truth[c/3] >>> 16) + s.offset + (ramp[c] >>> 16) + noise_draw;
 
         sample[c].valid = (c < channels) && due && !dropout_draw;
         sample[c].error = error_draw;

@@ -68,8 +68,8 @@
     frame_sync_pulse();
     wait_cycles(FRAME_CYCLES + 2);
     check(sb_frames == frames_before + 1 && port_done_cycle == port_sync_cycle + FRAME_CYCLES,
-          $sformatf("frame done in cycle %0d after a sync in cycle %0d", port_done_cycle,
-                    port_sync_cycle));
+          $sformatf(
+          "frame done in cycle %0d after a sync in cycle %0d", port_done_cycle, port_sync_cycle));
   endtask
 
   task automatic run_frames(int unsigned count);
@@ -94,8 +94,8 @@
   endtask
 
   // Syncs as above and one write that completes in cycle first + write_offset
-  task automatic sync_and_write(int unsigned offsets[$], int unsigned write_offset, logic [11:0] addr,
-                                logic [31:0] data);
+  task automatic sync_and_write(int unsigned offsets[$], int unsigned write_offset,
+                                logic [11:0] addr, logic [31:0] data);
     logic [63:0] first;
     @(negedge clk);
     first = cycle + 1;
@@ -107,9 +107,11 @@
         apb_write(addr, data, 0);
       end
     join
-    check(apb_driver.last_cycle == first + write_offset,
-          $sformatf("write completed in cycle %0d, meant for cycle %0d", apb_driver.last_cycle,
-                    first + write_offset));
+    check(apb_driver.last_cycle == first + write_offset, $sformatf(
+          "write completed in cycle %0d, meant for cycle %0d",
+          apb_driver.last_cycle,
+          first + write_offset
+          ));
   endtask
 
   // Bounded wait for frame done
@@ -138,16 +140,16 @@
     logic [31:0] data;
     apb_read(addr, data, 0);
     if ((data & mask) !== (want & mask)) begin
-      tb_error($sformatf("%s reads 0x%08x, expected 0x%08x under mask 0x%08x", what, data, want,
-                         mask));
+      tb_error($sformatf(
+               "%s reads 0x%08x, expected 0x%08x under mask 0x%08x", what, data, want, mask));
     end
   endtask
 
   // Port and registers of one group's result
-  task automatic expect_result(int unsigned group, int value, logic [2:0] usable, logic [2:0] disagree,
-                               bit valid, bit degraded, bit failed);
-    bya_voter_result_t want;
-    logic [31:0]       status;
+  task automatic expect_result(int unsigned group, int value, logic [2:0] usable,
+                               logic [2:0] disagree, bit valid, bit degraded, bit failed);
+    bya_voter_result_t        want;
+    logic              [31:0] status;
     want.disagree = disagree;
     want.usable   = usable;
     want.fail     = failed;
@@ -158,8 +160,10 @@
       tb_error($sformatf("group %0d result %h, expected %h", group, result[group], want));
     end
     status = model.result_status_word(want);
-    expect_word(result_reg(group, REG_RESULT_VALUE), 32'(value), $sformatf("RESULT_VALUE[%0d]", group));
-    expect_word(result_reg(group, REG_RESULT_STATUS), status, $sformatf("RESULT_STATUS[%0d]", group));
+    expect_word(result_reg(group, REG_RESULT_VALUE), 32'(value), $sformatf(
+                "RESULT_VALUE[%0d]", group));
+    expect_word(result_reg(group, REG_RESULT_STATUS), status, $sformatf("RESULT_STATUS[%0d]", group
+                ));
   endtask
 
   task automatic expect_drift(int unsigned channel, longint estimate);
@@ -174,27 +178,28 @@
   function automatic logic [31:0] chan_word(logic [6:0] sticky, bit latched, bit cause_persist,
                                             bit cause_drift, int unsigned count);
     logic [31:0] word;
-    word                                = '0;
-    word[CSTAT_STICKY_W-1:0]            = sticky;
-    word[CSTAT_LATCHED]                 = latched;
-    word[CSTAT_CAUSE_PERSIST]           = cause_persist;
-    word[CSTAT_CAUSE_DRIFT]             = cause_drift;
-    word[CSTAT_PERSIST_LSB+:PERSIST_W]  = PERSIST_W'(count);
+    word                               = '0;
+    word[CSTAT_STICKY_W-1:0]           = sticky;
+    word[CSTAT_LATCHED]                = latched;
+    word[CSTAT_CAUSE_PERSIST]          = cause_persist;
+    word[CSTAT_CAUSE_DRIFT]            = cause_drift;
+    word[CSTAT_PERSIST_LSB+:PERSIST_W] = PERSIST_W'(count);
     return word;
   endfunction
 
-  task automatic expect_chan(int unsigned channel, logic [6:0] sticky, bit latched, bit cause_persist,
-                             bit cause_drift, int unsigned count);
-    expect_word(chan_reg(channel, REG_CHAN_STATUS),
-                chan_word(sticky, latched, cause_persist, cause_drift, count),
-                $sformatf("CHAN_STATUS[%0d]", channel));
+  task automatic expect_chan(int unsigned channel, logic [6:0] sticky, bit latched,
+                             bit cause_persist, bit cause_drift, int unsigned count);
+    expect_word(chan_reg(channel, REG_CHAN_STATUS), chan_word(
+                sticky, latched, cause_persist, cause_drift, count), $sformatf(
+                "CHAN_STATUS[%0d]", channel));
   endtask
 
   function automatic logic [6:0] sticky_bit(int unsigned position);
     return 7'(1 << position);
   endfunction
 
-  function automatic logic [31:0] fault_word(int unsigned channel, bit cause_persist, bit cause_drift);
+  function automatic logic [31:0] fault_word(int unsigned channel, bit cause_persist,
+                                             bit cause_drift);
     return FAULT_CLEAR | (32'(cause_drift) << FAULT_CAUSE_DRIFT) |
            (32'(cause_persist) << FAULT_CAUSE_PERSIST) | 32'(channel);
   endfunction
@@ -454,7 +459,8 @@
     set_silent(3);
     set_silent(11);
 
-    while (!(model.age[0] == 4 && model.prescale_count > 20 && model.prescale_count < 60)) @(negedge clk);
+    while (!(model.age[0] == 4 && model.prescale_count > 20 && model.prescale_count < 60))
+      @(negedge clk);
     age = model.age[3];
     check(age == 4, $sformatf("channels 0 and 3 differ in age (%0d)", age));
     run_frame();
@@ -503,10 +509,10 @@
   // first cycle starts at the next rising edge. Call at a falling edge.
   function automatic void sample_once(int unsigned channel, int value, int unsigned offset);
     bya_voter_sensor_t sensor;
-    sensor             = sensor_default();
-    sensor.stuck       = 1'b1;
+    sensor = sensor_default();
+    sensor.stuck = 1'b1;
     sensor.stuck_value = value;
-    sensor.period      = 1_000_000;
+    sensor.period = 1_000_000;
     sensor.phase       = int'((64'd1_000_000 - ((sensors.step_count + offset) % 64'd1_000_000)) %
                               64'd1_000_000);
     sensors.set(channel, sensor);
@@ -787,9 +793,9 @@
     // First tick 31 cycles after the first enabled cycle, then every 32
     check(port_done_cycles.size() == 4, $sformatf("%0d frames done", port_done_cycles.size()));
     foreach (port_done_cycles[i]) begin
-      check(port_done_cycles[i] == enabled_at + 32 * (i + 1) + FRAME_CYCLES,
-            $sformatf("frame %0d done in cycle %0d, enabled in cycle %0d", i, port_done_cycles[i],
-                      enabled_at));
+      check(port_done_cycles[i] == enabled_at + 32 * (i + 1) + FRAME_CYCLES, $sformatf(
+            "frame %0d done in cycle %0d, enabled in cycle %0d", i, port_done_cycles[i], enabled_at
+            ));
     end
 
     // Frame syncs are ignored under the internal source
@@ -809,13 +815,12 @@
     set_frame_period(31);
     written = apb_driver.last_cycle;
     wait_cycles(FRAME_CYCLES + 2);
-    check(port_done_cycle == written + 1 + FRAME_CYCLES,
-          $sformatf("frame done in cycle %0d, FRAME_PERIOD written in cycle %0d", port_done_cycle,
-                    written));
+    check(port_done_cycle == written + 1 + FRAME_CYCLES, $sformatf(
+          "frame done in cycle %0d, FRAME_PERIOD written in cycle %0d", port_done_cycle, written));
     expect_word(REG_FRAME_COUNT, 32'd1, "FRAME_COUNT");
     wait_cycles(32);
-    check(port_done_cycle == written + 1 + 32 + FRAME_CYCLES,
-          $sformatf("second frame done in cycle %0d", port_done_cycle));
+    check(port_done_cycle == written + 1 + 32 + FRAME_CYCLES, $sformatf(
+          "second frame done in cycle %0d", port_done_cycle));
   endtask
 
   task automatic test_tick_switch();
@@ -858,7 +863,8 @@
     wait_cycles(FRAME_CYCLES + 2);
     expect_word(REG_OVERRUN_COUNT, 32'd3, "OVERRUN_COUNT");
     expect_word(REG_FRAME_COUNT, 32'd3, "FRAME_COUNT");
-    check(port_done_cycle == port_sync_cycle + FRAME_CYCLES, "the sync after frame done was not accepted");
+    check(port_done_cycle == port_sync_cycle + FRAME_CYCLES,
+          "the sync after frame done was not accepted");
 
     apb_write(REG_IRQ_STATUS, 32'h10, 0);
     @(negedge clk);
@@ -970,7 +976,8 @@
     for (int c = 0; c < CHANNELS; c++) set_silent(c);
     apply_reset();
     expect_reset_values();
-    for (int c = 0; c < CHANNELS; c++) expect_word(chan_reg(c, REG_CHAN_SAMPLE), 32'h0, "CHAN_SAMPLE");
+    for (int c = 0; c < CHANNELS; c++)
+      expect_word(chan_reg(c, REG_CHAN_SAMPLE), 32'h0, "CHAN_SAMPLE");
   endtask
 
   // Reset four cycles into a frame after a frame that set state
@@ -1001,10 +1008,10 @@
 
   // An access and a sample in the first cycle after reset
   task automatic test_reset_first_cycle();
-    bya_voter_sensor_t sensor;
-    logic [31:0]       data;
-    logic              slverr;
-    longint unsigned   next_step;
+    bya_voter_sensor_t        sensor;
+    logic              [31:0] data;
+    logic                     slverr;
+    longint unsigned          next_step;
 
     @(negedge clk);
     for (int c = 0; c < CHANNELS; c++) sensors.set(c, sensor_default());
@@ -1061,8 +1068,8 @@
     apb_write_strobe(addr, data, strobe, 1);
     read_word(addr, new_value);
     if (new_value !== old_value) begin
-      tb_error($sformatf("%s changed from 0x%08x to 0x%08x by a refused write", what, old_value,
-                         new_value));
+      tb_error($sformatf(
+               "%s changed from 0x%08x to 0x%08x by a refused write", what, old_value, new_value));
     end
   endtask
 
@@ -1075,14 +1082,28 @@
   endtask
 
   task automatic test_apb_errors();
-    logic [11:0] addr [$];
+    logic [11:0] addr[$];
 
     directed_setup();
     run_frame();
 
     // Unmapped, beyond GROUPS and CHANNELS, bits [1:0] set
-    addr = '{12'h044, 12'h048, 12'h0FC, 12'h11C, 12'h1FC, 12'h2FC, 12'h3FC, 12'hFFC, 12'h001, 12'h002,
-             12'h003, 12'h00D, 12'h402, 12'h105};
+    addr = '{
+        12'h044,
+        12'h048,
+        12'h0FC,
+        12'h11C,
+        12'h1FC,
+        12'h2FC,
+        12'h3FC,
+        12'hFFC,
+        12'h001,
+        12'h002,
+        12'h003,
+        12'h00D,
+        12'h402,
+        12'h105
+    };
     if (GROUPS < GROUPS_MAX) begin
       addr.push_back(group_reg(GROUPS, REG_GROUP_CFG));
       addr.push_back(group_reg(GROUPS, REG_DRIFT_LIMIT));
@@ -1095,10 +1116,21 @@
     foreach (addr[i]) expect_unmapped(addr[i]);
 
     // Writes to read-only registers
-    addr = '{REG_ID, REG_VERSION, REG_CONFIG, REG_STATUS, REG_LATCHED, REG_FRAME_COUNT,
-             REG_OVERRUN_COUNT, REG_FAULT_FRAME, result_reg(0, REG_RESULT_VALUE),
-             result_reg(GROUPS - 1, REG_RESULT_STATUS), chan_reg(0, REG_DRIFT_LO),
-             chan_reg(1, REG_DRIFT_HI), chan_reg(CHANNELS - 1, REG_CHAN_SAMPLE)};
+    addr = '{
+        REG_ID,
+        REG_VERSION,
+        REG_CONFIG,
+        REG_STATUS,
+        REG_LATCHED,
+        REG_FRAME_COUNT,
+        REG_OVERRUN_COUNT,
+        REG_FAULT_FRAME,
+        result_reg(0, REG_RESULT_VALUE),
+        result_reg(GROUPS - 1, REG_RESULT_STATUS),
+        chan_reg(0, REG_DRIFT_LO),
+        chan_reg(1, REG_DRIFT_HI),
+        chan_reg(CHANNELS - 1, REG_CHAN_SAMPLE)
+    };
     foreach (addr[i]) begin
       expect_refused_write(addr[i], 32'h0, 4'hF, $sformatf("read-only 0x%03x", addr[i]));
       expect_refused_write(addr[i], 32'h1234_5678, 4'hF, $sformatf("read-only 0x%03x", addr[i]));
@@ -1270,7 +1302,8 @@
     frame_sync_pulse();
     wait_done_within(FRAME_CYCLES + 2, "every group disabled");
     wait_cycles(2);
-    check(port_done_cycle == port_sync_cycle + FRAME_CYCLES, "frame done late with every group disabled");
+    check(port_done_cycle == port_sync_cycle + FRAME_CYCLES,
+          "frame done late with every group disabled");
     for (int g = 0; g < GROUPS; g++) expect_result(g, 0, 3'b000, 3'b000, 0, 0, 0);
     expect_word(REG_FRAME_COUNT, 32'd1, "FRAME_COUNT");
     check(fail === 1'b0, "fail_o high with every group disabled");
@@ -1444,8 +1477,8 @@
   // Two latch-outs in one cycle, age after reset, ENABLE and TICK_SRC acting
   // from the next cycle
   task automatic test_vr6_record_age_ctrl();
-    bya_voter_gcfg_t cfg;
-    logic [63:0]     written;
+    bya_voter_gcfg_t        cfg;
+    logic            [63:0] written;
 
     // Channels 0 and 1 never sampled since reset: stale at TIMEOUT 65,535
     for (int c = 0; c < CHANNELS; c++) set_value(c, 1000 * (c / 3 + 1));
@@ -1460,8 +1493,8 @@
     // Sync in the cycle of the enabling write is ignored, the next is taken
     sync_and_write('{1, 2}, 1, REG_CTRL, 32'h3);
     wait_cycles(FRAME_CYCLES + 2);
-    check(port_done_cycle == port_sync_cycle + FRAME_CYCLES,
-          $sformatf("frame done in cycle %0d, sync in cycle %0d", port_done_cycle, port_sync_cycle));
+    check(port_done_cycle == port_sync_cycle + FRAME_CYCLES, $sformatf(
+          "frame done in cycle %0d, sync in cycle %0d", port_done_cycle, port_sync_cycle));
     expect_word(REG_FRAME_COUNT, 32'd1, "FRAME_COUNT");
     expect_word(REG_OVERRUN_COUNT, 32'd0, "OVERRUN_COUNT");
     expect_result(0, 1000, 3'b100, 3'b000, 1, 1, 0);
@@ -1496,9 +1529,8 @@
     sync_and_write('{1}, 4, REG_CTRL, 32'h1);
     written = apb_driver.last_cycle;
     wait_cycles(32 + FRAME_CYCLES);
-    check(port_done_cycle == written + 32 + FRAME_CYCLES,
-          $sformatf("timer frame done in cycle %0d, CTRL written in cycle %0d", port_done_cycle,
-                    written));
+    check(port_done_cycle == written + 32 + FRAME_CYCLES, $sformatf(
+          "timer frame done in cycle %0d, CTRL written in cycle %0d", port_done_cycle, written));
     expect_word(REG_FRAME_COUNT, 32'd4, "FRAME_COUNT");
   endtask
 
@@ -1527,9 +1559,8 @@
     expect_field(REG_STATUS, 32'h1, 32'h0, "STATUS.BUSY before the timer tick");
     wait_cycles(60);
     expect_word(REG_FRAME_COUNT, 32'd3, "FRAME_COUNT after the timer tick");
-    check(port_done_cycle == written + (64'd1 << 24) + FRAME_CYCLES,
-          $sformatf("timer frame done in cycle %0d, CTRL written in cycle %0d", port_done_cycle,
-                    written));
+    check(port_done_cycle == written + (64'd1 << 24) + FRAME_CYCLES, $sformatf(
+          "timer frame done in cycle %0d, CTRL written in cycle %0d", port_done_cycle, written));
   endtask
 
   // ==========================================================================
@@ -1538,45 +1569,45 @@
   task automatic run_directed(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "directed_smoke":                   test_directed_smoke();
-      "vote_three":                       test_vote_three();
-      "vote_two":                         test_vote_two();
-      "vote_one_none":                    test_vote_one_none();
-      "extreme_samples":                  test_extreme_samples();
-      "dev_limit_edges":                  test_dev_limit_edges();
-      "drift_shift_limits":               test_drift_shift_limits();
-      "timeout_edges":                    test_timeout_edges();
-      "range_edges":                      test_range_edges();
-      "sample_tick_edges":                test_sample_tick_edges();
-      "clear_unlatched":                  test_clear_unlatched();
-      "period_below_count":               test_period_below_count();
-      "persist_limits":                   test_persist_limits();
-      "latch_both_causes":                test_latch_both_causes();
-      "latch_two_channels":               test_latch_two_channels();
-      "clear_readmission":                test_clear_readmission();
-      "clear_in_tick_cycle":              test_clear_in_tick_cycle();
-      "clear_and_latch_one_frame":        test_clear_and_latch_one_frame();
-      "config_mid_frame":                 test_config_mid_frame();
-      "tick_internal":                    test_tick_internal();
-      "tick_switch":                      test_tick_switch();
-      "overrun":                          test_overrun();
-      "groups_disabled":                  test_groups_disabled();
-      "group_enable_running":             test_group_enable_running();
-      "disable_mid_frame":                test_disable_mid_frame();
-      "reset_alone":                      test_reset_alone();
-      "reset_mid_frame":                  test_reset_mid_frame();
-      "reset_first_cycle":                test_reset_first_cycle();
-      "apb_errors":                       test_apb_errors();
-      "w1c_same_cycle":                   test_w1c_same_cycle();
-      "fault_clear_and_latch":            test_fault_clear_and_latch();
-      "irq_output":                       test_irq_output();
-      "vr1_disabled_group_bubble":        test_vr1_disabled_group_bubble();
-      "vr2_drift_full_precision":         test_vr2_drift_full_precision();
-      "vr3_two_channel_exact_deviation":  test_vr3_two_channel_exact_deviation();
-      "vr4_sync_in_done_cycle":           test_vr4_sync_in_done_cycle();
-      "vr5_drift_wide_difference":        test_vr5_drift_wide_difference();
-      "vr6_record_age_ctrl":              test_vr6_record_age_ctrl();
-      "vr6_frame_period_max":             test_vr6_frame_period_max();
-      default:                            found = 1'b0;
+      "directed_smoke":                  test_directed_smoke();
+      "vote_three":                      test_vote_three();
+      "vote_two":                        test_vote_two();
+      "vote_one_none":                   test_vote_one_none();
+      "extreme_samples":                 test_extreme_samples();
+      "dev_limit_edges":                 test_dev_limit_edges();
+      "drift_shift_limits":              test_drift_shift_limits();
+      "timeout_edges":                   test_timeout_edges();
+      "range_edges":                     test_range_edges();
+      "sample_tick_edges":               test_sample_tick_edges();
+      "clear_unlatched":                 test_clear_unlatched();
+      "period_below_count":              test_period_below_count();
+      "persist_limits":                  test_persist_limits();
+      "latch_both_causes":               test_latch_both_causes();
+      "latch_two_channels":              test_latch_two_channels();
+      "clear_readmission":               test_clear_readmission();
+      "clear_in_tick_cycle":             test_clear_in_tick_cycle();
+      "clear_and_latch_one_frame":       test_clear_and_latch_one_frame();
+      "config_mid_frame":                test_config_mid_frame();
+      "tick_internal":                   test_tick_internal();
+      "tick_switch":                     test_tick_switch();
+      "overrun":                         test_overrun();
+      "groups_disabled":                 test_groups_disabled();
+      "group_enable_running":            test_group_enable_running();
+      "disable_mid_frame":               test_disable_mid_frame();
+      "reset_alone":                     test_reset_alone();
+      "reset_mid_frame":                 test_reset_mid_frame();
+      "reset_first_cycle":               test_reset_first_cycle();
+      "apb_errors":                      test_apb_errors();
+      "w1c_same_cycle":                  test_w1c_same_cycle();
+      "fault_clear_and_latch":           test_fault_clear_and_latch();
+      "irq_output":                      test_irq_output();
+      "vr1_disabled_group_bubble":       test_vr1_disabled_group_bubble();
+      "vr2_drift_full_precision":        test_vr2_drift_full_precision();
+      "vr3_two_channel_exact_deviation": test_vr3_two_channel_exact_deviation();
+      "vr4_sync_in_done_cycle":          test_vr4_sync_in_done_cycle();
+      "vr5_drift_wide_difference":       test_vr5_drift_wide_difference();
+      "vr6_record_age_ctrl":             test_vr6_record_age_ctrl();
+      "vr6_frame_period_max":            test_vr6_frame_period_max();
+      default:                           found = 1'b0;
     endcase
   endtask

@@ -48,10 +48,9 @@ of lines or of branches. Every excluded line is listed in
 matches a coverage point fails the target.
 
 The figures of the last run are given in the following table. That run
-merged the 317 passing top-level tests and the 75 unit tests of the sync
-controller and the store FIFO. One top-level test failed in the coverage
-build and was left out of the merge (section 2.3). The package files hold
-no counted line of their own.
+merged all 318 top-level tests, which passed, and the 75 unit tests of the
+sync controller and the store FIFO. The package files hold no counted line
+of their own.
 
 .. table:: Line and branch coverage (make coverage)
 
@@ -69,14 +68,14 @@ no counted line of their own.
    bya_stagger.sv                  54/54        20/20        2
    bya_state_ckpt.sv               79/79        51/51        6
    bya_state_ckpt_restore.sv       65/65        30/31        0
-   bya_store_fifo.sv               124/124      167/167      0
+   bya_store_fifo.sv               122/122      165/165      0
    bya_store_fifo_drain.sv         25/25        31/31        0
    bya_store_fifo_entries.sv       80/80        100/100      0
    bya_store_fifo_fwd.sv           17/17        19/19        0
    bya_store_fifo_read.sv          58/58        81/81        0
    bya_sync_ctrl.sv                184/184      222/222      0
    macro/fakeram_256x128.sv        6/6          4/4          0
-   Total                           1406/1408    972/973      55
+   Total                           1404/1406    970/971      55
    Total, per cent                 99.9 %       99.9 %
    =============================== ============ ============ ========
 
@@ -125,7 +124,7 @@ listed in the following table.
    replay_difference                 A replay ends at a difference
    ================================= =============================================================
 
-In the last run 94 of the 99 points were hit. Every point of the
+In the last run 96 of the 99 points were hit. Every point of the
 speculative-read window, the checked reads and the replay differences is
 hit, with their registers (SPEC_BASE, SPEC_MASK, their active copies and
 REPLAY_DIFFS). Three points cannot be reached by any legal stimulus. They
@@ -157,22 +156,66 @@ accepts a log high-water close while the largest count it allows has reached
 where the smallest count reaches 192. In ``log_spec_fill_d8`` and
 ``log_spec_fill_d32`` every high-water close came in the cycle the smallest
 count reached 192 (``make test``). The last run
-of ``make coverage`` hit 96 of the 99 points, with the three above waived.
+of ``make coverage`` hit 96 of the 99 points over 318 passing top-level
+runs, with the three above waived.
 
 2.3 Failing tests
 -----------------
 
 No top-level, unit or core-model smoke test failed in the last full run of
 the lists on Verilator and on the simulator (``make test``), and the
-known-failures list is empty. In the coverage build, which runs some seeds
-a few cycles apart from the test build, one top-level test failed in the
-last run of ``make coverage``. An earlier run also failed
-``apply_interval_traffic`` seed 2 there, which judged a read requested in
-the cycle of an apply's release as a held read, and the testbench has since
-been corrected. ``probe_checker_fault_in_replay`` needs a
-window of a few cycles in which recovery has ended and replay still runs,
-and in that build the window does not occur, so the test fails its own
-precondition. It stands in the README's known issues.
+known-failures list is empty. No test failed in the last run of
+``make coverage`` either. An earlier run of the coverage build failed
+``apply_interval_traffic`` seed 2, which judged a read requested in the
+cycle of an apply's release as a held read, and the testbench has since
+been corrected.
+
+The coverage build used to run some seeds a few cycles apart from the test
+build, and ``probe_checker_fault_in_replay`` then missed the window in
+which it places its second fault. The AXI memory model took its R and B
+valid chances as the last operand of ``&&``. Verilator drew them every
+cycle in the test build and only behind a due response in the coverage
+build, so the random sequence that sets every later latency and ready
+parted after the first due response. The draws are now statements of
+their own, which keeps the test build's sequence in both builds.
+
+2.4 Port digests
+----------------
+
+Coverage counters must not change what a run does. Every top-level run
+therefore ends with one ``DIGEST`` line, which gives the test, the seed and,
+for each stream of the following table, the count of records and a 64-bit
+running hash of them. Every record is hashed together with its cycle number,
+and the records are sampled at the falling clock edge.
+
+.. table:: Streams of the DIGEST line
+
+   ======== ===============================================================
+   Stream   Record
+   ======== ===============================================================
+   writes   AW address, and W data with strobes, at each handshake
+   reads    AR address and protection at each handshake
+   pri      Every primary commit beat
+   chk      Every checker commit beat
+   apb      Every completed APB access, with its read data and PSLVERR
+   ======== ===============================================================
+
+``make coverage`` compares the line of every top-level run with the line of
+the same test and seed in the Verilator logs of ``make test``, and fails on
+a difference, a missing log or a missing or unparsed line. ``make test``
+must therefore run first in the same build folder. ``make coverage-digests``
+repeats the comparison on the logs of the last runs. The plusarg
+``+DIGEST_TRACE`` prints every hashed record, so that two logs can be
+compared record by record.
+
+In the last run of ``make coverage`` the lines of all 318 top-level runs
+matched those of the test build.
+
+The memory model, the random interrupt source and the tests' own draws
+still take from one random sequence. Where two of them draw at the same
+clock edge, the order of the draws is the simulator's. Both Verilator
+builds order them alike, and a build that orders them differently fails the
+comparison.
 
 3 Formal proofs
 ===============
@@ -185,8 +228,9 @@ precondition. It stands in the README's known issues.
 a bounded proof with its depth or a cover with its depth. Only a run that
 ends in PASS counts. An error, a failed assertion, an unknown result and a
 time-out (1,200 s a task by default) each fail the target. The results of
-the last run, with four tasks at a time (``FORMAL_JOBS=4``), are listed in
-the following table. The whole run took 3 minutes 47 seconds.
+the last run, with two tasks at a time (``FORMAL_JOBS=2``) on a machine
+shared with other builds, are listed in the following table. The whole run
+took 11 minutes 13 seconds.
 
 .. table:: Formal tasks (make formal)
 
@@ -195,32 +239,42 @@ the following table. The whole run took 3 minutes 47 seconds.
    ============== =========== ============================== ============= ==============
    stagger line   d1          Primary register, checker      Full proof    Proved, 2 s
                               bundle delayed by D, halt
-   stagger line   d2          Same, D = 2                    Full proof    Proved, 7 s
-   stagger line   d3          Same, D = 3                    Full proof    Proved, 13 s
-   store FIFO     order       Store order on AXI, only       Full proof    Proved, 12 s
+   stagger line   d2          Same, D = 2                    Full proof    Proved, 27 s
+   stagger line   d3          Same, D = 3                    Full proof    Proved, 53 s
+   store FIFO     order       Store order on AXI, only       Full proof    Proved, 71 s
                               confirmed stores, each once,
                               drain bound
-   store FIFO     fwd         Forwarded load data equals     Full proof    Proved, 28 s
+   store FIFO     fwd         Forwarded load data equals     Full proof    Proved, 70 s
                               in-order memory
-   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 21 s
-   replay log     replay      Replay once and in order,      Full proof    Proved, 213 s
+   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 37 s
+   replay log     replay      Replay once and in order,      Full proof    Proved, 544 s
                               differences recovered
-   replay log     reach       Three reachability covers      Cover, 30     Reached, 23 s
+   replay log     reach       Three reachability covers      Cover, 30     Reached, 102 s
    ============== =========== ============================== ============= ==============
 
-The stagger line proofs are made at a line of four entries by PDR. The
-store FIFO and replay log harnesses use four-entry FIFOs. The two store FIFO
+The stagger line proofs are made at a line of four entries by PDR. The store
+FIFO and replay log harnesses use four-entry FIFOs. The two store FIFO
 proofs are 2-induction (smtbmc with bitwuzla) with strengthening invariants
-in the harness that tie the shadow model to the unit's pointers, entries and
-epoch counts, byte ages and superseded bits, write channels, request state,
-read queue and forwarding pipeline. The forwarding task assumes the order
-properties, which the order task proves. The invariants that hold in the
-unit's real use (entries against the shadow, epoch counts, byte ages, the
-reserved slot and the write channels) also run as assertions of the store
-FIFO's property checker in every simulation. Planted faults on copies
-(draining up to the tail instead of the confirmed boundary, and dropping the
-set of a superseded bit) fail the bounded check at depth 12, and the first
-one leaves the induction undecided, which fails the target.
+that tie the shadow model to the unit's pointers, entries and epoch counts,
+byte ages and superseded bits, write channels, request state, read queue and
+forwarding pipeline. The harness places the store FIFO's property checker,
+which keeps the shadow of committed stores, so the store-side properties
+that both need are written once and proved as the simulations run them.
+These are the write order and confirmation, single beats and WLAST, drain
+progress, and the invariants that hold in the unit's real use (entries
+against the shadow, epoch counts, byte ages, the reserved slot and the write
+channels). Each is one expression, the form that the proof tools accept, and
+both tasks prove them. The checker's two load properties are switched off in
+the proof (``LOAD_CHECKS``), because the harness checks loads against
+in-order memory at a watched byte instead. The invariants on the request
+state, read queue and forwarding pipeline stay in the harness.
+
+Planted faults on copies (draining up to the tail instead of the confirmed
+boundary, and dropping the set of a superseded bit) fail the bounded check
+at depth 12, and the first one leaves the induction undecided, which fails
+the target. With the checker placed in the harness, the second fault was
+planted again on a copy, whose order task was changed to a 12-step bounded
+run. It failed at step 10 on the checker's byte-age assertion.
 
 3.2 Replay log proof
 --------------------
@@ -243,8 +297,9 @@ the induction undecided.
 
 Every proven property is also written as concurrent SVA in a property
 checker in ``rtl/chk/``, which is bound in the top-level bench and runs in
-every test on Verilator and on the simulator. The pairs are given in the
-following table.
+every test on Verilator and on the simulator. The store FIFO harness places
+that checker itself, so its store-side rows below name one assertion that is
+both proved and simulated. The pairs are given in the following table.
 
 .. table:: Proven properties and their assertions
 
@@ -325,8 +380,8 @@ and the harness asserts that each pair of CRC inputs is equal in every
 cycle, so a mutant that changes them ends undecided. The harness of the replay
 stage leaves every input free. eqy was tried on M01 in the first round, and
 its per-bit partitions of the stagger line had not finished after five
-minutes. The team's equivalence checker compares a netlist with its RTL and
-was not tried on two RTL versions.
+minutes. The equivalence checker compares a synthesized netlist with RTL
+and is not used for the rows.
 
 On the merged RTL, ``make mutants-locate`` found 20 rows moved and four
 lines gone. The lint clean-up rewrote the lines of M04 and M29 without
@@ -375,6 +430,32 @@ only when the age trigger is already due, since a core commits at most one
 beat a cycle. Planted faults that are not equivalent were found by the same
 harnesses in a few seconds, and rows run without their invariants end
 undecided, so the proofs are not vacuous.
+
+Each core's capture registers, pending request folds and CRC were moved into
+a submodule of the signature unit, ``bya_signature_core``, which the unit
+places for the primary and for the checker. The rewritten unit must equal
+the released one cycle for cycle. ``tools/equiv_rtl.sh signature c8f9f87``
+synthesizes it with its stages, writes the reference from the RTL of the
+released commit and runs the equivalence checker. It proved the two equal
+(exit 0) in 52 s, with the registers matched by the checker rather than
+paired by name and the reference free to start in whatever state matches.
+The same job, with M05's fault planted in a copy of the released RTL, ended
+not equivalent (exit 1).
+
+The rewrite moved M05's line, and the row now carries the primary's restart
+condition in ``rtl/bya_signature.sv`` with the same fault.
+``dv/mutants/run.sh M05``, the step that ``make mutants`` runs for a row,
+built the mutant with Verilator, and smoke_alu (seed 1) killed it through
+the signature monitor. Its baseline was the top-level Verilator run of
+``make test`` on the same RTL, in which every test passed, instead of a run
+of its own. M07 (the CRC step) and M08 (the signature compare), whose lines
+kept their text, were run the same way and killed by the same test. The
+miter harnesses now give both copies one port list. Their four rows were
+proved equivalent again by ``dv/mutants/equiv_miter.sh``, which
+``make mutants`` runs, in 53 s (M06), 38 s (M10), 45 s (M11) and 67 s (M23)
+on a loaded machine. Killed rows of the same three harnesses (M08, M09 and
+M31) ended undecided in 10 to 28 s, so the new harnesses do not prove a
+fault equivalent.
 
 5 Continuous integration
 ========================

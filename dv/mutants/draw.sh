@@ -32,7 +32,14 @@ declare -A unit_files=(
   [state_ckpt]="rtl/bya_state_ckpt*.sv rtl/bya_secded_pkg.sv"
   [replay_log]="rtl/bya_replay_log*.sv rtl/bya_ram_sp.sv"
   [recovery]="rtl/bya_recovery*.sv"
+  [capture]="rtl/bya_voter_capture.sv"
+  [frame_seq]="rtl/bya_voter_frame_seq.sv"
+  [vote]="rtl/bya_voter_vote*.sv"
+  [drift]="rtl/bya_voter_drift.sv"
+  [regs]="rtl/bya_voter_regs.sv"
 )
+# The sensor voter's units are drawn only when --units names them, so a draw
+# of the checker without --units keeps its list and quotas
 if [ -n "$only_units" ]; then
   read -r -a units <<< "$only_units"
 fi

@@ -131,6 +131,7 @@ module bya_voter_tb;
   bit                     model_live;
   int unsigned            sb_errors;
   longint unsigned        sb_cycles;
+  longint unsigned        sb_reset_cycles;
   longint unsigned        sb_frames;
   longint unsigned        sb_reads;
   longint unsigned        sb_writes;
@@ -155,13 +156,7 @@ module bya_voter_tb;
     end
   endfunction
 
-  function automatic void scoreboard_cycle();
-    logic [31:0] want_data;
-    bit          want_error;
-
-    sb_cycles++;
-
-    // Outputs
+  function automatic void compare_outputs();
     if (frame_done !== model.frame_done())
       sb_error($sformatf("frame_done_o %b, expected %b", frame_done, model.frame_done()));
     if (fail !== model.fail) sb_error($sformatf("fail_o %b, expected %b", fail, model.fail));
@@ -172,6 +167,14 @@ module bya_voter_tb;
       end
     end
     if (apb.pready !== 1'b1) sb_error("apb_pready_o low");
+  endfunction
+
+  function automatic void scoreboard_cycle();
+    logic [31:0] want_data;
+    bit          want_error;
+
+    sb_cycles++;
+    compare_outputs();
 
     // APB access phase
     if (apb.psel === 1'b1 && apb.penable === 1'b1) begin
@@ -244,6 +247,8 @@ module bya_voter_tb;
       if (rst_n !== 1'b1) begin
         model.reset();
         model_live = 1'b1;
+        sb_reset_cycles++;
+        compare_outputs();
       end else if (model_live) begin
         scoreboard_cycle();
       end
@@ -500,6 +505,7 @@ module bya_voter_tb;
   `include "bya_voter_tests_directed.svh"
   `include "bya_voter_tests_random.svh"
   `include "bya_voter_tests_measure.svh"
+  `include "bya_voter_tests_cover.svh"
 
   function automatic int unsigned total_errors();
     return tb_errors + sb_errors + apb_driver.error_count;
@@ -510,9 +516,9 @@ module bya_voter_tb;
     test_done = 1'b1;
     if (sb_cycles == 0) tb_error("the scoreboard compared no cycle");
     $display(
-        "SCOREBOARD cycles=%0d frames=%0d reads=%0d writes=%0d slverr=%0d ticks=%0d dropped=%0d errors=%0d",
-        sb_cycles, sb_frames, sb_reads, sb_writes, sb_slverr, ticks_accepted, ticks_dropped,
-        sb_errors);
+        "SCOREBOARD cycles=%0d reset_cycles=%0d frames=%0d reads=%0d writes=%0d slverr=%0d ticks=%0d dropped=%0d errors=%0d",
+        sb_cycles, sb_reset_cycles, sb_frames, sb_reads, sb_writes, sb_slverr, ticks_accepted,
+        ticks_dropped, sb_errors);
     $display("%s", model.summary());
     $display("DIGEST %016x", digest);
     if (total_errors() == 0) $display("TEST PASSED: %s", test_name);
@@ -532,6 +538,8 @@ module bya_voter_tb;
     run_directed(name, found);
     if (!found) run_random(name, found);
     if (!found) run_measure(name, found);
+    if (!found) run_cover(name, found);
+    `include "bya_voter_tests_mutant.svh"
     if (!found) tb_error($sformatf("no test named %s", name));
   endtask
 

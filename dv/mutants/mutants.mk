@@ -9,7 +9,9 @@ MUTANT_TABLE   ?= dv/mutants/mutants.tsv
 MUTANT_WAIVERS := dv/mutants/waivers.txt
 # Survivors that no test or proof has closed yet; each is a known issue
 MUTANT_OPEN    := dv/mutants/open.txt
-MUTANT_UNITS   ?= stagger signature sync_ctrl store_fifo state_ckpt replay_log recovery
+# The lockstep checker's units, then the sensor voter's
+MUTANT_UNITS   ?= stagger signature sync_ctrl store_fifo state_ckpt replay_log recovery \
+                  capture frame_seq vote drift regs
 MUTANT_MAX_WAIVED := 2
 # A list of row ids narrows a run to those rows, for example MUTANT_IDS="M07 M21"
 MUTANT_IDS     ?=
@@ -25,6 +27,7 @@ MUTANT_SIM     ?= 1
 MUTANT_SIM_ENV  = $(if $(MUTANT_SIM),MUTANT_SIM_RUN='$(call SIM_RUN,{top},{seed})' \
                   MUTANT_SIM_CHECK='$(call SIM_CHECK,{top})')
 MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' KNOWN=$(KNOWN) \
+                  VOTER_KNOWN=dv/voter/known_failures.list \
                   MUTANT_VL_BUILD_FLAGS='$(VL_BUILD_FLAGS)' MUTANT_VL_RUN_FLAGS='$(VL_RUN_FLAGS)'
 
 .PHONY: mutants mutants-report mutants-locate

@@ -55,60 +55,87 @@ fi
 # Helpers
 # ----------------------------------------------------------------------------
 # Copy of the repository without build output or history
+# Every build folder at the top is left out, not only build/, because a
+# worktree can hold several and the copies go into one of them.
 make_copy() {
   local dest=$1
   rm -rf "$dest"
   mkdir -p "$dest"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dest" -xf -
+  tar -C "$root" --exclude='./build*' --exclude=./.git -cf - . | tar -C "$dest" -xf -
 }
+
+# Units of the sensor voter, which has its own bench
+voter_units=" capture frame_seq vote drift regs "
 
 # Bench of a unit: its own, if it has one with a test list, else the top
 bench_of() {
-  if [ -f "dv/unit/$1/tb.f" ] && [ -s "dv/unit/$1/tests.list" ]; then echo "$1"; else echo top; fi
+  if [[ $voter_units == *" $1 "* ]]; then echo voter
+  elif [ -f "dv/unit/$1/tb.f" ] && [ -s "dv/unit/$1/tests.list" ]; then echo "$1"
+  else echo top; fi
+}
+
+# Top module and file lists of a bench
+# The voter's bench is built with four groups, as its make test builds it
+voter_groups=4
+bench_top() {
+  case $1 in
+    top)   echo bya_tb ;;
+    *)     echo "bya_$1_tb" ;;
+  esac
+}
+bench_sources() {
+  case $1 in
+    top)   echo "-f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f dv/tb/bya_tb.f" ;;
+    voter) echo "+define+BYA_VOTER_GROUPS=$voter_groups -f rtl/bya_voter.f -f rtl/bya_voter_chk.f" \
+                "-f dv/voter/tb/bya_voter_tb.f" ;;
+    *)     echo "-f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f dv/unit/$1/tb.f" ;;
+  esac
+}
+known_of() {
+  if [ "$1" = voter ]; then echo "${VOTER_KNOWN:-dv/voter/known_failures.list}"; else echo "$known"; fi
 }
 
 # Build a bench inside a copy; 0 when it built
 # With MUTANT_SIM_RUN set, the simulator compiles at each run, so the build
 # step is its elaboration check alone.
 build_bench() {
-  local dir=$1 bench=$2 top list check
-  if [ "$bench" = top ]; then
-    top=bya_tb
-    list=dv/tb/bya_tb.f
-  else
-    top=bya_${bench}_tb
-    list=dv/unit/$bench/tb.f
-  fi
+  local dir=$1 bench=$2 top sources check
+  top=$(bench_top "$bench")
+  sources=$(bench_sources "$bench")
   mkdir -p "$dir/obj"
   if [ -n "${MUTANT_SIM_RUN:-}" ]; then
     check=${MUTANT_SIM_CHECK//\{top\}/$top}
     # shellcheck disable=SC2086
-    (cd "$dir" && $check -f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f $list) > "$dir/build.log" 2>&1
+    (cd "$dir" && $check $sources) > "$dir/build.log" 2>&1
     return
   fi
   # shellcheck disable=SC2086
   (cd "$dir" && CCACHE_BASEDIR=$dir $verilator $build_flags --Mdir obj/$top -o V$top --top-module $top \
-    -f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f $list) > "$dir/build.log" 2>&1
+    $sources) > "$dir/build.log" 2>&1
 }
 
 # Run a test list inside a copy; prints the runner's lines
 run_bench() {
-  local dir=$1 bench=$2 list=$3 top
-  local flist command
-  if [ "$bench" = top ]; then top=bya_tb; flist=dv/tb/bya_tb.f; else top=bya_${bench}_tb; flist=dv/unit/$bench/tb.f; fi
+  local dir=$1 bench=$2 list=$3 top command
+  top=$(bench_top "$bench")
   if [ -n "${MUTANT_SIM_RUN:-}" ]; then
-    command="${MUTANT_SIM_RUN//\{top\}/$top} -f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f $flist +TEST={test} +SEED={seed}"
+    command="${MUTANT_SIM_RUN//\{top\}/$top} $(bench_sources "$bench") +TEST={test} +SEED={seed}"
   else
     command="obj/$top/V$top +TEST={test} +SEED={seed} $run_flags"
   fi
-  (cd "$dir" && dv/scripts/run_tests.sh "mutant-$bench" "$list" "$known" logs "$jobs" "$command")
+  (cd "$dir" && dv/scripts/run_tests.sh "mutant-$bench" "$list" "$(known_of "$bench")" logs "$jobs" "$command")
 }
 
-# The top-level list is every top_tests*.list, joined inside the copy
+# The top-level list is every top_tests*.list, joined inside the copy, and
+# the voter's is its make test lists with the mutant list
 list_of() {
   if [ "$1" = top ]; then
     cat "$root"/dv/tests/top_tests*.list > "$2/top_tests_all.list"
     echo top_tests_all.list
+  elif [ "$1" = voter ]; then
+    cat "$root"/dv/voter/tests.list "$root"/dv/voter/directed.list "$root"/dv/voter/mutant.list \
+      > "$2/voter_tests_all.list"
+    echo voter_tests_all.list
   else
     echo "dv/unit/$1/tests.list"
   fi
@@ -287,8 +314,12 @@ if ! build_bench "$dir" "$bench"; then
   exit 0
 fi
 
-# Tests: the one that caught it before, else the bench's list
-if [ -n "$test" ]; then
+# Tests: the one that caught it before, a list the row names, else the
+# bench's list
+if [[ $test == *.list ]]; then
+  list=${test#*:}
+  jobs=${MUTANT_LIST_JOBS:-3}
+elif [ -n "$test" ]; then
   rest=${test#*:}
   printf '%s %s\n' "${rest%%:*}" "${rest#*:}" > "$dir/tests.list"
   list=tests.list

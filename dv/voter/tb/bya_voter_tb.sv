@@ -506,7 +506,6 @@ module bya_voter_tb;
   `include "bya_voter_tests_random.svh"
   `include "bya_voter_tests_measure.svh"
   `include "bya_voter_tests_cover.svh"
-  `include "bya_voter_tests_cover.svh"
 
   function automatic int unsigned total_errors();
     return tb_errors + sb_errors + apb_driver.error_count;
@@ -539,7 +538,6 @@ module bya_voter_tb;
     run_directed(name, found);
     if (!found) run_random(name, found);
     if (!found) run_measure(name, found);
-    if (!found) run_cover(name, found);
     if (!found) run_cover(name, found);
     `include "bya_voter_tests_mutant.svh"
     if (!found) tb_error($sformatf("no test named %s", name));

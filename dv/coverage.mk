@@ -305,4 +305,210 @@ sys.exit(1 if problems else 0)
 endef
 export DIGEST_COMPARE
 
+# ============================================================================
+# Sensor voter
+# ============================================================================
+# The voter's lists run on their own coverage build, with their own merge,
+# waivers and cover points. The voter's make variables are read when the
+# recipes run, since voter.mk is included after this file.
+COV_VOTER_DIR     ?= $(BUILD)/cov_voter
+COV_VOTER_GROUPS  ?= 4
+COV_VOTER_WAIVERS := dv/voter/coverage_waivers.txt
+COV_VOTER_PREFIX  := rtl/bya_voter
+COV_VOTER_EXTRA   := dv/voter/cover.list
+COV_VOTER_SKIP    := vr6_frame_period_max
+COV_VOTER_TESTS   := $(COV_VOTER_DIR)/tests.list
+
+.PHONY: coverage-voter coverage-voter-build coverage-voter-points coverage-voter-digests
+
+coverage: coverage-voter
+
+coverage-voter-build:
+	@mkdir -p $(COV_VOTER_DIR)/vl
+	@set -e; for groups in $(COV_VOTER_GROUPS); do \
+	  echo "$(VERILATOR) coverage build voter GROUPS=$$groups"; \
+	  $(VERILATOR) $(COV_BUILD_FLAGS) --Mdir $(COV_VOTER_DIR)/vl/g$$groups -o Vbya_voter_tb \
+	    --top-module bya_voter_tb +define+BYA_VOTER_GROUPS=$$groups \
+	    -f $(VOTER_RTL_F) -f $(VOTER_CHK_F) -f $(VOTER_TB_F) \
+	    > $(COV_VOTER_DIR)/vl/g$$groups.log 2>&1 || { tail -40 $(COV_VOTER_DIR)/vl/g$$groups.log; exit 1; }; \
+	done
+
+# The fixed lists are run, without the extra seeds of make test SEEDS=N.
+# The longest-frame test is left out to keep the run short: its one frame of
+# 2^24 cycles takes about four minutes on the coverage build.
+# A failing run that is not a known failure fails the target as well, so
+# that a coverage build which behaves unlike the test build is seen.
+coverage-voter: coverage-voter-build
+	@rm -rf $(COV_VOTER_DIR)/dat $(COV_VOTER_DIR)/runs $(COV_VOTER_DIR)/logs
+	@mkdir -p $(COV_VOTER_DIR)/runs
+	@cat $(VOTER_LISTS) $(filter-out $(VOTER_LISTS),$(COV_VOTER_EXTRA)) > $(COV_VOTER_DIR)/all.list
+	@awk 'index(" $(COV_VOTER_SKIP) ", " " $$1 " ") == 0' $(COV_VOTER_DIR)/all.list > $(COV_VOTER_TESTS)
+	@rc=0; \
+	for groups in $(COV_VOTER_GROUPS); do \
+	  mkdir -p $(COV_VOTER_DIR)/dat/g$$groups; \
+	  dv/scripts/run_tests.sh cov-voter-g$$groups $(COV_VOTER_TESTS) $(VOTER_KNOWN) \
+	    $(COV_VOTER_DIR)/logs/g$$groups $(JOBS) \
+	    "$(COV_VOTER_DIR)/vl/g$$groups/Vbya_voter_tb +TEST={test} +SEED={seed} $(call COV_RUN_FLAGS,g$$groups)" \
+	    > $(COV_VOTER_DIR)/runs/g$$groups.txt || rc=1; \
+	  echo "coverage: $$(tail -1 $(COV_VOTER_DIR)/runs/g$$groups.txt)"; \
+	  grep -E '^cov-voter-g[0-9]+ (FAIL|XPASS) ' $(COV_VOTER_DIR)/runs/g$$groups.txt | sed 's/^/coverage: /'; \
+	done; \
+	[ $$rc = 0 ] || { echo "coverage: a voter run failed or a list is missing"; exit 1; }
+	@files=""; \
+	for groups in $(COV_VOTER_GROUPS); do \
+	  while read -r _ verdict test _ seed _; do \
+	    [ "$$verdict" = PASS ] && files="$$files $(COV_VOTER_DIR)/dat/g$$groups/$${test}_$${seed}.dat"; \
+	  done < <(grep -E '^cov-voter-g[0-9]+ PASS ' $(COV_VOTER_DIR)/runs/g$$groups.txt); \
+	done; \
+	[ -n "$$files" ] || { echo "coverage: no passing voter run to merge"; exit 1; }; \
+	for f in $$files; do test -s $$f || { echo "coverage: missing $$f"; exit 1; }; done; \
+	echo "coverage: merging $$(echo $$files | wc -w) voter runs"; \
+	$(VERILATOR_COV) --write $(COV_VOTER_DIR)/merged.dat $$files > $(COV_VOTER_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_VOTER_DIR)/merge.log; exit 1; }; \
+	$(VERILATOR_COV) --write-info $(COV_VOTER_DIR)/merged.info $(COV_VOTER_DIR)/merged.dat \
+	  >> $(COV_VOTER_DIR)/merge.log 2>&1 || { cat $(COV_VOTER_DIR)/merge.log; exit 1; }; \
+	rm -rf $(COV_VOTER_DIR)/annotated; \
+	$(VERILATOR_COV) --annotate $(COV_VOTER_DIR)/annotated --annotate-min 1 $(COV_VOTER_DIR)/merged.dat \
+	  >> $(COV_VOTER_DIR)/merge.log 2>&1 || { cat $(COV_VOTER_DIR)/merge.log; exit 1; }
+	@rc=0; \
+	python3 -c "$$COVERAGE_SUMMARY" $(COV_VOTER_DIR)/merged.info $(COV_VOTER_WAIVERS) \
+	  $(COV_VOTER_PREFIX) $(COV_SKIP_PREFIX) $(COV_MIN) | tee $(COV_VOTER_DIR)/summary.txt; \
+	[ $${PIPESTATUS[0]} = 0 ] || rc=1; \
+	$(MAKE) --no-print-directory coverage-voter-points | tee $(COV_VOTER_DIR)/cover_points.txt; \
+	[ $${PIPESTATUS[0]} = 0 ] || rc=1; \
+	$(MAKE) --no-print-directory coverage-voter-digests | tee $(COV_VOTER_DIR)/digests.txt; \
+	[ $${PIPESTATUS[0]} = 0 ] || rc=1; \
+	exit $$rc
+
+# Cover points of the last voter run
+coverage-voter-points:
+	@python3 -c "$$VOTER_COVER_POINT_SUMMARY" $(COV_VOTER_WAIVERS) \
+	  $(foreach groups,$(COV_VOTER_GROUPS),$(COV_VOTER_DIR)/runs/g$(groups).txt $(COV_VOTER_DIR)/logs/g$(groups))
+
+# Port digests of the last voter run against the logs of make test-voter
+coverage-voter-digests:
+	@python3 -c "$$VOTER_DIGEST_COMPARE" $(COV_VOTER_TESTS) \
+	  $(foreach groups,$(COV_VOTER_GROUPS),$(BUILD)/logs/voter_g$(groups)_vl $(COV_VOTER_DIR)/logs/g$(groups))
+
+# ----------------------------------------------------------------------------
+# Sum of the voter's cover point counts over its passing runs
+# ----------------------------------------------------------------------------
+# Arguments: the waiver file, then a run summary and its log folder for each
+# coverage build.
+define VOTER_COVER_POINT_SUMMARY
+import os, re, sys
+
+waiver_file = sys.argv[1]
+builds = list(zip(sys.argv[2::2], sys.argv[3::2]))
+totals = {}
+problems = []
+
+# Points that no legal stimulus can reach, each with its reason
+waived = {}
+for number, text in enumerate(open(waiver_file), 1):
+    fields = text.strip().split(None, 2)
+    if fields and fields[0] == "cover":
+        if len(fields) < 3:
+            problems.append("%s:%d: a cover waiver needs the point and a reason" % (waiver_file, number))
+        else:
+            waived[fields[1]] = fields[2]
+
+passed = 0
+for runs, logdir in builds:
+    for text in open(runs):
+        match = re.match(r"^cov-voter-g\d+ PASS (\S+) seed (\S+)$$", text.strip())
+        if not match:
+            continue
+        passed += 1
+        log = os.path.join(logdir, "%s_%s.log" % match.groups())
+        seen = 0
+        for line in open(log, errors="replace"):
+            point = re.match(r"^COVER (\S+) (\d+)$$", line.strip())
+            if point:
+                seen += 1
+                totals[point.group(1)] = totals.get(point.group(1), 0) + int(point.group(2))
+        if seen == 0:
+            problems.append("%s has no cover point lines" % log)
+if not builds:
+    problems.append("no voter coverage build given")
+if passed == 0:
+    problems.append("no passing voter run")
+
+width = max([len(name) for name in totals] + [10])
+print("%-*s %10s" % (width, "cover point", "hits"))
+for name in sorted(totals):
+    print("%-*s %10d" % (width, name, totals[name]))
+for name in sorted(name for name in totals if totals[name] == 0 and name not in waived):
+    problems.append("cover point %s is not hit" % name)
+for name in sorted(waived):
+    if name not in totals:
+        problems.append("waived cover point %s is not in the runs" % name)
+    elif totals[name]:
+        problems.append("waived cover point %s is hit %d times; remove its waiver" % (name, totals[name]))
+    else:
+        print("cover points: %s waived: %s" % (name, waived[name]))
+hit = sum(1 for name in totals if totals[name])
+print("cover points: %d of %d hit, %d waived, over %d passing voter runs" % (hit, len(totals), len(waived), passed))
+for problem in problems:
+    print("coverage: " + problem)
+print("cover points: %s" % ("FAIL" if problems else "PASS"))
+sys.exit(1 if problems else 0)
+endef
+export VOTER_COVER_POINT_SUMMARY
+
+# ----------------------------------------------------------------------------
+# Port digests of the voter's coverage build against its test build
+# ----------------------------------------------------------------------------
+# The voter's testbench ends every run with "DIGEST" and a 64-bit hash of the
+# frames seen at the ports. Arguments: the test list, then the test build's
+# and the coverage build's log folders for each GROUPS value.
+define VOTER_DIGEST_COMPARE
+import os, re, sys
+
+tests = sys.argv[1]
+folders = list(zip(sys.argv[2::2], sys.argv[3::2]))
+runs = []
+for text in open(tests):
+    fields = text.split()
+    if fields and not fields[0].startswith("#"):
+        runs.append((fields[0], fields[1] if len(fields) > 1 else "1"))
+
+def digest(directory, test, seed):
+    path = os.path.join(directory, "%s_%s.log" % (test, seed))
+    if not os.path.exists(path):
+        return None, "%s is missing" % path
+    lines = [line.strip() for line in open(path, errors="replace") if line.startswith("DIGEST")]
+    if len(lines) != 1:
+        return None, "%s holds %d DIGEST lines" % (path, len(lines))
+    if not re.fullmatch(r"DIGEST [0-9a-f]{16}", lines[0]):
+        return None, "%s: DIGEST line not understood: %s" % (path, lines[0])
+    return lines[0], None
+
+problems = []
+compared = 0
+for reference_dir, coverage_dir in folders:
+    for test, seed in runs:
+        compared += 1
+        reference, problem = digest(reference_dir, test, seed)
+        if problem:
+            problems.append(problem)
+            continue
+        measured, problem = digest(coverage_dir, test, seed)
+        if problem:
+            problems.append(problem)
+        elif measured != reference:
+            problems.append("%s seed %s differs from the test build in %s\n    test:     %s\n    coverage: %s" %
+                            (test, seed, coverage_dir, reference, measured))
+if not runs:
+    problems.append("%s lists no test" % tests)
+if not folders:
+    problems.append("no voter log folder given")
+for problem in problems:
+    print("digest: " + problem)
+print("digest: %d of %d voter runs match the test build" % (max(compared - len(problems), 0), compared))
+print("digest: %s" % ("FAIL" if problems else "PASS"))
+sys.exit(1 if problems else 0)
+endef
+export VOTER_DIGEST_COMPARE
+
 .DEFAULT_GOAL := $(COV_SAVED_GOAL)

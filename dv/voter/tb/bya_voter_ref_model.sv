@@ -128,7 +128,7 @@ package bya_voter_ref_pkg;
     function string summary();
       return $sformatf(
           {
-            "COVER usable0=%0d usable1=%0d usable2=%0d usable3=%0d pair_fail=%0d degraded=%0d ",
+            "EVENTS usable0=%0d usable1=%0d usable2=%0d usable3=%0d pair_fail=%0d degraded=%0d ",
             "disagree=%0d persist=%0d drift_latch=%0d both=%0d drift_warn=%0d ",
             "drift_update=%0d clears=%0d bubbles=%0d set_clear=%0d fault_records=%0d ",
             "dropped=%0d"

@@ -25,9 +25,9 @@ module bya_voter_drift_equiv
   // Outputs of both copies
   // ==========================================================================
   typedef struct packed {
-    logic [GROUP_CHANNELS-1:0]       warn;
-    logic [GROUP_CHANNELS-1:0]       limit;
-    bya_drift_t [CHANNELS-1:0]       estimate;
+    logic [GROUP_CHANNELS-1:0] warn;
+    logic [GROUP_CHANNELS-1:0] limit;
+    bya_drift_t [CHANNELS-1:0] estimate;
   } drift_out_t;
 
   drift_out_t gold;

@@ -199,3 +199,108 @@ The first run, with a whole test list for every row, took 15 min 17 s. The
 last run, with one test a row and the two proofs, took 1 min 21 s with
 ``JOBS=8`` on a shared machine (``make mutants`` with ``MUTANT_UNITS`` set
 to the voter's five units).
+
+2 Coverage
+==========
+
+2.1 Line and branch coverage
+----------------------------
+
+``make coverage`` depends on ``make coverage-voter``, so it fails when
+either block misses. The voter target builds the voter's testbench with
+Verilator line coverage at GROUPS = 4, runs its random, directed and cover
+lists, merges the data of the passing runs and counts the lines and
+branches of the voter's RTL (``rtl/bya_voter*.sv``). The bound checkers in
+``rtl/chk/`` are not counted. The target fails below 90 % of lines or of
+branches, on a run that fails and is not a known failure, and on a waiver
+that no longer matches a coverage point. Every excluded line is listed in
+``dv/voter/coverage_waivers.txt`` with its reason.
+
+Two runs of the lists are left out. The extra seeds of ``make test
+SEEDS=N`` are not run, and ``vr6_frame_period_max`` is not run, because its
+one frame of 2^24 cycles takes about four minutes on the coverage build.
+The GROUPS = 8 build is not measured, since a second coverage build would
+double the build time in CI.
+
+The figures of the last run are given in the following table. That run
+merged 58 passing runs, which is every test of the lists but the one left
+out. The package and the top level hold no counted line of their own.
+
+.. table:: Voter line and branch coverage (make coverage-voter)
+
+   ============================ ============ ============ ========
+   RTL file                     Lines        Branches     Waived
+   ============================ ============ ============ ========
+   bya_voter_capture.sv         31/31        12/12        0
+   bya_voter_drift.sv           58/58        28/28        0
+   bya_voter_frame_seq.sv       69/69        20/20        0
+   bya_voter_regs.sv            307/307      85/85        1
+   bya_voter_vote.sv            142/142      56/56        0
+   bya_voter_vote_value.sv      142/142      25/25        0
+   Total                        749/749      226/226      1
+   ============================ ============ ============ ========
+
+The waived point is the default arm of the group register case in the
+register unit. An offset above DRIFT_LIMIT is unmapped and refused with
+PSLVERR, so no group write reaches it.
+
+2.2 Cover points
+----------------
+
+The cover points of the test plan are counted by
+``dv/voter/tb/bya_voter_cover.sv``, which is bound into ``bya_voter``. The
+result and APB points are sampled at the ports. The others are taken at
+unit boundaries and from the access decode and interrupt flags of the
+register unit. Each run prints every point with its count, and the target
+adds them up over the passing runs and fails on a point that has no hit
+and no waiver. The points are listed in the following table.
+
+.. table:: Voter cover points
+
+   ======================== ==============================================================
+   Point                    Condition
+   ======================== ==============================================================
+   usable_gG_N              Group G enabled with N usable channels (0 to 3) at frame done
+   fail_no_usable           Group fails with no usable channel
+   fail_single              Group fails with one usable channel and SINGLE_OK clear
+   fail_disagree            Group fails with two usable channels that disagree
+   single_degraded          Degraded result from one usable channel with SINGLE_OK set
+   latch_persist            Channel latched out by persistence
+   latch_drift              Channel latched out by drift
+   latch_both               Channel latched out by both causes in one frame
+   latch_two_channels       Two channels of a group latched out in one commit
+   persist_1, persist_15    Latch-out by persistence with PERSIST 1 or 15
+   drift_shift_0, _15       Drift update with DRIFT_SHIFT 0 or 15
+   apb_error_unmapped       PSLVERR for an unmapped address, with no other cause
+   apb_error_read_only      PSLVERR for a write to a read-only register alone
+   apb_error_strobe         PSLVERR for a partial strobe alone
+   apb_error_value          PSLVERR for an out-of-range value alone
+   overrun                  Tick raised while a frame is in flight
+   tick_internal            Tick accepted from the frame timer
+   tick_external            Tick accepted from ``frame_sync_i``
+   clear_applied            Channel clear applied at a tick
+   clear_latched            Clear applied to a latched-out channel
+   w1c_irq_meets_set        IRQ_STATUS W1C in the cycle that sets the same bit
+   w1c_status_meets_set     CHAN_STATUS W1C in the cycle that sets the same sticky bit
+   ======================== ==============================================================
+
+In the last run all 39 points were hit and none was waived. The test
+``cover_usable_counts`` gives every group every usable count, with and
+without SINGLE_OK, and a pair of usable channels that disagree. Its
+expected values are those of the testbench's reference model, which the
+scoreboard compares in every cycle.
+
+2.3 Port digest
+---------------
+
+Every run of the voter's testbench ends with a ``DIGEST`` line, a 64-bit
+hash of the cycle, the results and ``fail_o`` of every frame done seen at
+the ports. ``make coverage-voter`` compares the line of every run with the
+line of the same test and seed in the Verilator logs of ``make test`` at
+the same GROUPS, and fails on a difference or a missing log or line.
+``make test`` must therefore run first in the same build folder, with the
+cover list in its lists. ``make coverage-voter-digests`` repeats the
+comparison on the logs of the last runs.
+
+The comparison has not yet been run on the figures above, because the test
+build's logs of the cover list were not there when they were measured.

@@ -120,86 +120,6 @@ unit was first written that way, and the deviation task failed on it. Its
 rounding bit is now built at full width, which every tool reads alike, and
 the task passes.
 
-3 Mutants
-=========
-
-3.1 Rows
---------
-
-The voter has 30 rows of the project's mutant table (M32 to M61). Every row
-is a deliberate test bug, a single changed line of the voter's RTL that
-``make mutants`` applies to a copy of the repository and never to the
-design. The rows were drawn once with
-``draw.sh --add 30 --units "capture frame_seq vote drift regs"`` from the
-seeded stream ``bya-dcls-mutants-32`` and committed before the first run.
-Each of the five units holds six rows, three in control logic and three in
-the datapath.
-
-A row builds the voter's testbench with four groups on the simulator
-(``MUTANT_SIM=`` builds it with Verilator instead) and runs the voter's
-test lists, and once a test has killed it, that test alone. A row is
-killed only by a failed self-check, a failed assertion or the testbench's
-cycle watchdog in a test that passes on the unchanged copy. A build error
-or a wall-clock time-out is never a kill.
-
-3.2 Results
------------
-
-The results of the last ``make mutants`` over the voter's units are listed
-in the following table. No row is waived or open.
-
-.. table:: Voter mutant results (make mutants)
-
-   ================= ===== ====================================================
-   Result            Rows  Rows and closure
-   ================= ===== ====================================================
-   Killed            28    M32 to M49, M51, M53 to M61
-   Proved equivalent 2     M50 and M52, by a miter over the drift unit
-   Waived            0
-   Open              0
-   ================= ===== ====================================================
-
-The tests that killed the rows are given in the following table. Every one
-was already in the voter's lists, so ``dv/voter/mutant.list`` holds no
-test.
-
-.. table:: Killing tests (seed 1)
-
-   =============== ===== ===================================================
-   Test            Rows  Rows
-   =============== ===== ===================================================
-   random_vote     12    M32, M35, M37, M40, M44, M47 to M49, M58 to M61
-   measure_latency 12    M33, M34, M39, M41 to M43, M45, M46, M51, M53,
-                         M54, M56
-   measure_period  2     M38, M57
-   random_reset    1     M36
-   extreme_samples 1     M55
-   =============== ===== ===================================================
-
-In 22 of the 28 kills the first failure is an assertion of a bound checker.
-The scoreboard was the first to fail for M44, M56 and M58 to M61. The 22
-other mutants were run once more on the simulator against the voter's lists
-without the bound checkers, and in every one at least one test failed on a
-scoreboard or testbench check (2 of 57 tests for M55, 4 for M36 and 11 or
-more for the rest). That run was made by hand and is not part of
-``make mutants``.
-
-M50 changes only the reset value of the stage 6 valid flag of the drift
-unit, and M52 that of stage 5. The update mask of the same stage resets to
-zero, so no estimate is written while the two copies' flags differ.
-``dv/mutants/equiv_miter.sh`` proves both by 4-induction over a harness of
-the drift unit with one group, in 46 s and 43 s. With four groups the same
-proofs took 165 s (M50) and 238 s (M52) when run by hand, and both ran past
-the 300 s limit under heavier load, so the harness keeps one group. The
-harness was also run on two killed rows of the same unit. It found a
-counterexample for M53, and M54 broke an invariant and ended undecided, so
-the harness does not prove a fault equivalent.
-
-The first run, with a whole test list for every row, took 15 min 17 s. The
-last run, with one test a row and the two proofs, took 1 min 21 s with
-``JOBS=8`` on a shared machine (``make mutants`` with ``MUTANT_UNITS`` set
-to the voter's five units).
-
 2 Coverage
 ==========
 
@@ -304,3 +224,83 @@ comparison on the logs of the last runs.
 
 The comparison has not yet been run on the figures above, because the test
 build's logs of the cover list were not there when they were measured.
+
+3 Mutants
+=========
+
+3.1 Rows
+--------
+
+The voter has 30 rows of the project's mutant table (M32 to M61). Every row
+is a deliberate test bug, a single changed line of the voter's RTL that
+``make mutants`` applies to a copy of the repository and never to the
+design. The rows were drawn once with
+``draw.sh --add 30 --units "capture frame_seq vote drift regs"`` from the
+seeded stream ``bya-dcls-mutants-32`` and committed before the first run.
+Each of the five units holds six rows, three in control logic and three in
+the datapath.
+
+A row builds the voter's testbench with four groups on the simulator
+(``MUTANT_SIM=`` builds it with Verilator instead) and runs the voter's
+test lists, and once a test has killed it, that test alone. A row is
+killed only by a failed self-check, a failed assertion or the testbench's
+cycle watchdog in a test that passes on the unchanged copy. A build error
+or a wall-clock time-out is never a kill.
+
+3.2 Results
+-----------
+
+The results of the last ``make mutants`` over the voter's units are listed
+in the following table. No row is waived or open.
+
+.. table:: Voter mutant results (make mutants)
+
+   ================= ===== ====================================================
+   Result            Rows  Rows and closure
+   ================= ===== ====================================================
+   Killed            28    M32 to M49, M51, M53 to M61
+   Proved equivalent 2     M50 and M52, by a miter over the drift unit
+   Waived            0
+   Open              0
+   ================= ===== ====================================================
+
+The tests that killed the rows are given in the following table. Every one
+was already in the voter's lists, so ``dv/voter/mutant.list`` holds no
+test.
+
+.. table:: Killing tests (seed 1)
+
+   =============== ===== ===================================================
+   Test            Rows  Rows
+   =============== ===== ===================================================
+   random_vote     12    M32, M35, M37, M40, M44, M47 to M49, M58 to M61
+   measure_latency 12    M33, M34, M39, M41 to M43, M45, M46, M51, M53,
+                         M54, M56
+   measure_period  2     M38, M57
+   random_reset    1     M36
+   extreme_samples 1     M55
+   =============== ===== ===================================================
+
+In 22 of the 28 kills the first failure is an assertion of a bound checker.
+The scoreboard was the first to fail for M44, M56 and M58 to M61. The 22
+other mutants were run once more on the simulator against the voter's lists
+without the bound checkers, and in every one at least one test failed on a
+scoreboard or testbench check (2 of 57 tests for M55, 4 for M36 and 11 or
+more for the rest). That run was made by hand and is not part of
+``make mutants``.
+
+M50 changes only the reset value of the stage 6 valid flag of the drift
+unit, and M52 that of stage 5. The update mask of the same stage resets to
+zero, so no estimate is written while the two copies' flags differ.
+``dv/mutants/equiv_miter.sh`` proves both by 4-induction over a harness of
+the drift unit with one group, in 46 s and 43 s. With four groups the same
+proofs took 165 s (M50) and 238 s (M52) when run by hand, and both ran past
+the 300 s limit under heavier load, so the harness keeps one group. The
+harness was also run on two killed rows of the same unit. It found a
+counterexample for M53, and M54 broke an invariant and ended undecided, so
+the harness does not prove a fault equivalent.
+
+The first run, with a whole test list for every row, took 15 min 17 s. The
+last run, with one test a row and the two proofs, took 1 min 21 s with
+``JOBS=8`` on a shared machine (``make mutants`` with ``MUTANT_UNITS`` set
+to the voter's five units).

@@ -348,7 +348,7 @@ coverage-voter: coverage-voter-build
 	  mkdir -p $(COV_VOTER_DIR)/dat/g$$groups; \
 	  dv/scripts/run_tests.sh cov-voter-g$$groups $(COV_VOTER_TESTS) $(VOTER_KNOWN) \
 	    $(COV_VOTER_DIR)/logs/g$$groups $(JOBS) \
-	    "$(COV_VOTER_DIR)/vl/g$$groups/Vbya_voter_tb +TEST={test} +SEED={seed} $(call COV_RUN_FLAGS,g$$groups)" \
+	    "$(COV_VOTER_DIR)/vl/g$$groups/Vbya_voter_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS) +verilator+coverage+file+$(COV_VOTER_DIR)/dat/g$$groups/{test}_{seed}.dat" \
 	    > $(COV_VOTER_DIR)/runs/g$$groups.txt || rc=1; \
 	  echo "coverage: $$(tail -1 $(COV_VOTER_DIR)/runs/g$$groups.txt)"; \
 	  grep -E '^cov-voter-g[0-9]+ (FAIL|XPASS) ' $(COV_VOTER_DIR)/runs/g$$groups.txt | sed 's/^/coverage: /'; \

@@ -45,9 +45,14 @@ module bya_voter_tb;
   assign frame_sync = frame_sync_manual | frame_sync_random;
   assign apb.cycle  = cycle;
 
+  // A synthesized netlist keeps no parameter and is built at the default size
+`ifdef BYA_NETLIST
+  bya_voter u_dut (
+`else
   bya_voter #(
       .GROUPS(GROUPS)
   ) u_dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .sensor_sample_i(sensor_sample),

@@ -315,8 +315,6 @@ COV_VOTER_DIR     ?= $(BUILD)/cov_voter
 COV_VOTER_GROUPS  ?= 4
 COV_VOTER_WAIVERS := dv/voter/coverage_waivers.txt
 COV_VOTER_PREFIX  := rtl/bya_voter
-COV_VOTER_EXTRA   := dv/voter/cover.list
-COV_VOTER_SKIP    := vr6_frame_period_max
 COV_VOTER_TESTS   := $(COV_VOTER_DIR)/tests.list
 
 .PHONY: coverage-voter coverage-voter-build coverage-voter-points coverage-voter-digests
@@ -334,15 +332,12 @@ coverage-voter-build:
 	done
 
 # The fixed lists are run, without the extra seeds of make test SEEDS=N.
-# The longest-frame test is left out to keep the run short: its one frame of
-# 2^24 cycles takes about four minutes on the coverage build.
 # A failing run that is not a known failure fails the target as well, so
 # that a coverage build which behaves unlike the test build is seen.
 coverage-voter: coverage-voter-build
 	@rm -rf $(COV_VOTER_DIR)/dat $(COV_VOTER_DIR)/runs $(COV_VOTER_DIR)/logs
 	@mkdir -p $(COV_VOTER_DIR)/runs
-	@cat $(VOTER_LISTS) $(filter-out $(VOTER_LISTS),$(COV_VOTER_EXTRA)) > $(COV_VOTER_DIR)/all.list
-	@awk 'index(" $(COV_VOTER_SKIP) ", " " $$1 " ") == 0' $(COV_VOTER_DIR)/all.list > $(COV_VOTER_TESTS)
+	@cat $(VOTER_LISTS) > $(COV_VOTER_TESTS)
 	@rc=0; \
 	for groups in $(COV_VOTER_GROUPS); do \
 	  mkdir -p $(COV_VOTER_DIR)/dat/g$$groups; \

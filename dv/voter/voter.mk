@@ -6,7 +6,12 @@ VOTER_TOP        := bya_voter
 VOTER_RTL_F      := rtl/bya_voter.f
 VOTER_CHK_F      := rtl/bya_voter_chk.f
 VOTER_TB_F       := dv/voter/tb/bya_voter_tb.f
-VOTER_LISTS      := dv/voter/tests.list dv/voter/directed.list dv/voter/mutant.list
+VOTER_LISTS      := dv/voter/tests.list dv/voter/directed.list dv/voter/mutant.list \
+                    dv/voter/cover.list
+# Tests too long for every run; make test-voter-long runs them
+VOTER_LONG_LIST  := dv/voter/long.list
+VOTER_LONG_TICKS := 400000000000
+VOTER_LONG_WALL  := 3600
 VOTER_KNOWN      := dv/voter/known_failures.list
 VOTER_GROUPS     := 4 8
 VOTER_RANDOM     := random_vote random_drift random_stale random_apb random_internal \
@@ -23,7 +28,7 @@ SEEDS_FROM       := $(shell date +%s)
 endif
 
 .PHONY: lint-voter elab-voter test-voter test-voter-build test-voter-vl test-voter-sim \
-        voter-seeds-force
+        test-voter-long voter-seeds-force
 
 # ============================================================================
 # Lint
@@ -98,4 +103,19 @@ test-voter:
 	@rc=0; \
 	$(MAKE) --no-print-directory test-voter-vl || rc=1; \
 	$(MAKE) --no-print-directory test-voter-sim || rc=1; \
+	exit $$rc
+
+# One frame of the longest period is 2^24 cycles, about 168 ms of simulated
+# time, so these runs get a larger limit and are left out of make test.
+test-voter-long: test-voter-build
+	@rc=0; \
+	for groups in $(VOTER_GROUPS); do \
+	  TEST_WALL_LIMIT=$(VOTER_LONG_WALL) dv/scripts/run_tests.sh voter-long-g$$groups-verilator \
+	    $(VOTER_LONG_LIST) $(VOTER_KNOWN) $(BUILD)/logs/voter_long_g$${groups}_vl $(JOBS) \
+	    "$(VOTER_VL_DIR)/g$$groups/Vbya_voter_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" || rc=1; \
+	  TEST_WALL_LIMIT=$(VOTER_LONG_WALL) dv/scripts/run_tests.sh voter-long-g$$groups-$(SIM_NAME) \
+	    $(VOTER_LONG_LIST) $(VOTER_KNOWN) $(BUILD)/logs/voter_long_g$${groups}_sim $(JOBS) \
+	    "$(call SIM_RUN,bya_voter_tb,{seed}) +define+BYA_VOTER_GROUPS=$$groups -f $(VOTER_RTL_F) \
+	     -f $(VOTER_CHK_F) -f $(VOTER_TB_F) +TEST={test} +SEED={seed}" || rc=1; \
+	done; \
 	exit $$rc

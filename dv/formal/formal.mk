@@ -1,5 +1,5 @@
 # ============================================================================
-# formal.mk : SymbiYosys proofs of the stagger line, store FIFO and log
+# formal.mk : SymbiYosys proofs of both blocks
 # ============================================================================
 
 FORMAL_DIR     := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
@@ -19,7 +19,12 @@ FORMAL_TASKS := \
   bya_replay_log:replay \
   bya_replay_log:reach
 
+# The sensor voter's tasks run in the same pool
+include $(FORMAL_DIR)/voter/formal_voter.mk
+
 .PHONY: formal
 
 formal:
-	@FORMAL_BUILD=$(FORMAL_BUILD) $(FORMAL_DIR)/run_formal.sh $(FORMAL_TIMEOUT) $(FORMAL_JOBS) $(FORMAL_TASKS)
+	@mkdir -p $(FORMAL_BUILD)/voter
+	@FORMAL_BUILD=$(FORMAL_BUILD) $(FORMAL_DIR)/run_formal.sh $(FORMAL_TIMEOUT) $(FORMAL_JOBS) \
+	  $(FORMAL_TASKS) $(FORMAL_VOTER_TASKS)

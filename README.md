@@ -90,7 +90,7 @@ raise the safe-state (feathering) request.
 The test command of this project, which CI runs, is:
 
 ```
-make lint elab test coverage formal mutants FORMAL_JOBS=4
+make lint elab test coverage formal mutants FORMAL_JOBS=6
 ```
 
 The tools behind each step and their versions are listed in the tools/

@@ -140,8 +140,8 @@ raises a tick in the next cycle.
 
 A frame is in flight from the cycle after its tick up to and including its
 frame-done cycle. A tick raised while a frame is in flight is dropped. A
-dropped tick increments OVERRUN_COUNT and sets IRQ_STATUS.OVERRUN. Any other
-raised tick is accepted. A frame in flight always completes, also when the
+dropped tick increments OVERRUN_COUNT and sets IRQ_STATUS.OVERRUN, both
+visible from the next cycle. Any other raised tick is accepted. A frame in flight always completes, also when the
 block is disabled or the tick source changes during it.
 
 5.2 At the accepted tick
@@ -240,7 +240,8 @@ than DEV_LIMIT or less than -DEV_LIMIT. Its ``disagree`` bit and its sticky
 DISAGREE bit are then set. With two usable channels both agree when
 abs(a - b) <= DEV_LIMIT, and otherwise the group fails and neither channel
 is blamed. ``disagree`` is zero for fewer than three usable channels. A
-single usable channel counts as agreeing.
+single usable channel counts as agreeing, also when the group fails because
+SINGLE_OK is clear, but its drift estimate is not updated (section 6.5).
 
 6.4 Persistence and latch-out
 -----------------------------
@@ -288,7 +289,8 @@ channel index, its cause bits and the frame number. The frame number is the
 value FRAME_COUNT takes at that frame's frame done. When several channels
 latch out in one cycle the lowest channel index is recorded, with the cause
 bits of that channel. The record is cleared by a write of 0x8000_0000 to
-FAULT_RECORD. A latch-out in the cycle of that write is recorded.
+FAULT_RECORD, which zeroes FAULT_RECORD and FAULT_FRAME. A latch-out in the
+cycle of that write is recorded.
 
 7 Registers
 ===========
@@ -306,8 +308,8 @@ return the register value in the access phase. An access completes with
 * it is a write with ``apb_pstrb_i`` not all ones,
 * it is a write of a value out of range (section 7.2).
 
-A read that answers PSLVERR returns zero. Reads never fail on a mapped
-address. ``apb_pprot_i`` is ignored. An access in the first cycle after
+A read that answers PSLVERR returns zero, and ``apb_prdata_o`` is zero
+during a write. Reads never fail on a mapped address. ``apb_pprot_i`` is ignored. An access in the first cycle after
 reset is served as in any other cycle.
 
 7.2 Register map
@@ -329,7 +331,7 @@ header of the block gives the same map. Types are RW (read and write), RO
    0x00C  CTRL             RW   0             [0] ENABLE, [1] TICK_SRC (0 internal timer, 1 frame sync)
    0x010  STATUS           RO   0             [0] BUSY, [1] FAIL
    0x014  FRAME_PERIOD     RW   57,499        [23:0] frame period minus one, 31 to 16,777,215
-   0x018  PRESCALE         RW   574           [15:0] age tick every PRESCALE + 1 cycles
+   0x018  PRESCALE         RW   574           [15:0] age tick every PRESCALE + 1 cycles, 0 to 65,535
    0x01C  CHAN_ENABLE      RW   all ones      [CHANNELS-1:0] channel enables
    0x020  GROUP_ENABLE     RW   all ones      [GROUPS-1:0] group enables
    0x024  CHAN_CLEAR       W1S  0             [CHANNELS-1:0] pending clears, read back until applied
@@ -410,8 +412,11 @@ accepted tick throughout. After reset the shadows hold the reset values.
 -----------------------------
 
 IRQ_STATUS, the sticky bits of CHAN_STATUS and FAULT_RECORD are cleared by a
-write of one. When a bit is set by an event in the cycle of a write that
-clears it, the bit stays set. A write of one to CHAN_CLEAR adds the channel
+write of one, and a write of zero to them, or to CHAN_CLEAR, changes
+nothing. A state that section 5.3 says changes in cycle X is set by the
+clock edge that ends cycle X - 1, and a write meets it when the write's
+access completes in that same cycle X - 1. When a bit is set by an event in
+the cycle of a write that clears it, the bit stays set. A write of one to CHAN_CLEAR adds the channel
 to the pending clears, and the pending clears are read back until the next
 accepted tick applies them. The channel clear does not change the sticky
 bits.

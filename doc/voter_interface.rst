@@ -178,6 +178,9 @@ T + GROUPS + 8.
 
 At GROUPS = 4 the results appear 12 cycles after the tick and at GROUPS = 8
 16 cycles after it. A new tick can be accepted from cycle T + GROUPS + 9.
+The block's targets are results within 20 cycles of the tick at
+GROUPS = 4, frames every 32 cycles, samples on every channel in every cycle
+and a clock of 575 MHz on ASAP7.
 
 6 Vote
 ======

@@ -289,6 +289,11 @@ scoreboard or testbench check (2 of 57 tests for M55, 4 for M36 and 11 or
 more for the rest). That run was made by hand and is not part of
 ``make mutants``.
 
+Four rows (M32, M41, M55 and M58) were also run on Verilator
+(``make mutants MUTANT_SIM= MUTANT_IDS="M32 M41 M55 M58"``), and the same
+tests killed them. That run took 23 min 6 s, most of it in the Verilator
+builds of the bench and in the baseline, which passed all 58 tests.
+
 M50 changes only the reset value of the stage 6 valid flag of the drift
 unit, and M52 that of stage 5. The update mask of the same stage resets to
 zero, so no estimate is written while the two copies' flags differ.
@@ -300,7 +305,11 @@ harness was also run on two killed rows of the same unit. It found a
 counterexample for M53, and M54 broke an invariant and ended undecided, so
 the harness does not prove a fault equivalent.
 
-The first run, with a whole test list for every row, took 15 min 17 s. The
-last run, with one test a row and the two proofs, took 1 min 21 s with
-``JOBS=8`` on a shared machine (``make mutants`` with ``MUTANT_UNITS`` set
-to the voter's five units).
+The first run, with a whole test list for every row, took 15 min 17 s.
+With one test a row and the two proofs, the voter's 30 rows took
+1 min 21 s (``make mutants`` with ``MUTANT_UNITS`` set to the voter's five
+units and ``JOBS=8``). The full ``make mutants`` over all 60 rows of the
+table took 13 min 16 s with ``JOBS=8`` and ended with 51 killed, 7 proved
+equivalent and the checker's 2 waived rows. More than 10 minutes of it went
+to the baselines, which run every bench's whole list. All times are
+wall-clock times on a shared machine under load.

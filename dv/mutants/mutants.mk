@@ -27,7 +27,7 @@ MUTANT_SIM     ?= 1
 MUTANT_SIM_ENV  = $(if $(MUTANT_SIM),MUTANT_SIM_RUN='$(call SIM_RUN,{top},{seed})' \
                   MUTANT_SIM_CHECK='$(call SIM_CHECK,{top})')
 MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' KNOWN=$(KNOWN) \
-                  VOTER_KNOWN=dv/voter/known_failures.list \
+                  VOTER_KNOWN='$(VOTER_KNOWN)' MUTANT_VOTER_LISTS='$(VOTER_LISTS)' \
                   MUTANT_VL_BUILD_FLAGS='$(VL_BUILD_FLAGS)' MUTANT_VL_RUN_FLAGS='$(VL_RUN_FLAGS)'
 
 .PHONY: mutants mutants-report mutants-locate

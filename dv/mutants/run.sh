@@ -127,13 +127,14 @@ run_bench() {
 }
 
 # The top-level list is every top_tests*.list, joined inside the copy, and
-# the voter's is its make test lists with the mutant list
+# the voter's is the lists of its make test
 list_of() {
   if [ "$1" = top ]; then
     cat "$root"/dv/tests/top_tests*.list > "$2/top_tests_all.list"
     echo top_tests_all.list
   elif [ "$1" = voter ]; then
-    cat "$root"/dv/voter/tests.list "$root"/dv/voter/directed.list "$root"/dv/voter/mutant.list \
+    # shellcheck disable=SC2086
+    (cd "$root" && cat ${MUTANT_VOTER_LISTS:-dv/voter/tests.list dv/voter/directed.list dv/voter/mutant.list}) \
       > "$2/voter_tests_all.list"
     echo voter_tests_all.list
   else

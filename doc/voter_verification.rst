@@ -306,9 +306,9 @@ counterexample for M53, and M54 broke an invariant and ended undecided, so
 the harness does not prove a fault equivalent.
 
 The first run, with a whole test list for every row, took 15 min 17 s.
-With one test a row and the two proofs, the voter's 30 rows took
-1 min 21 s (``make mutants`` with ``MUTANT_UNITS`` set to the voter's five
-units and ``JOBS=8``). The full ``make mutants`` over all 60 rows of the
+With one test a row and the two proofs, the voter's 30 rows took 1 min
+32 s (``make mutants`` with ``MUTANT_UNITS`` set to the voter's five units
+and ``JOBS=8``), with a baseline of 58 tests. The full ``make mutants`` over all 60 rows of the
 table took 13 min 16 s with ``JOBS=8`` and ended with 51 killed, 7 proved
 equivalent and the checker's 2 waived rows. More than 10 minutes of it went
 to the baselines, which run every bench's whole list. All times are

@@ -265,8 +265,7 @@ in the following table. No row is waived or open.
    ================= ===== ====================================================
 
 The tests that killed the rows are given in the following table. Every one
-was already in the voter's lists, so ``dv/voter/mutant.list`` holds no
-test.
+was already in the voter's lists, so no test was written for a row.
 
 .. table:: Killing tests (seed 1)
 

@@ -134,7 +134,7 @@ list_of() {
     echo top_tests_all.list
   elif [ "$1" = voter ]; then
     # shellcheck disable=SC2086
-    (cd "$root" && cat ${MUTANT_VOTER_LISTS:-dv/voter/tests.list dv/voter/directed.list dv/voter/mutant.list}) \
+    (cd "$root" && cat ${MUTANT_VOTER_LISTS:-dv/voter/tests.list dv/voter/directed.list dv/voter/cover.list}) \
       > "$2/voter_tests_all.list"
     echo voter_tests_all.list
   else

@@ -6,8 +6,7 @@ VOTER_TOP        := bya_voter
 VOTER_RTL_F      := rtl/bya_voter.f
 VOTER_CHK_F      := rtl/bya_voter_chk.f
 VOTER_TB_F       := dv/voter/tb/bya_voter_tb.f
-VOTER_LISTS      := dv/voter/tests.list dv/voter/directed.list dv/voter/mutant.list \
-                    dv/voter/cover.list
+VOTER_LISTS      := dv/voter/tests.list dv/voter/directed.list dv/voter/cover.list
 # Tests too long for every run; make test-voter-long runs them
 VOTER_LONG_LIST  := dv/voter/long.list
 VOTER_LONG_TICKS := 400000000000

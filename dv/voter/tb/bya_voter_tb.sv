@@ -544,7 +544,6 @@ module bya_voter_tb;
     if (!found) run_random(name, found);
     if (!found) run_measure(name, found);
     if (!found) run_cover(name, found);
-    `include "bya_voter_tests_mutant.svh"
     if (!found) tb_error($sformatf("no test named %s", name));
   endtask
 

@@ -337,7 +337,8 @@ answered to the core.
 =========
 
 The mutant table holds 30 deliberate one-line test bugs across the seven
-units, half of them in control logic. ``make mutants`` applies each row to
+units of the lockstep checker, half of them in control logic, and 30 of the
+sensor voter, which its own verification results describe. ``make mutants`` applies each row to
 a copy of the repository and runs the row's test on the simulator, or the
 whole top-level or unit list for a row without one. It first runs the
 baseline of every bench that the rows need, the benches side by side, and

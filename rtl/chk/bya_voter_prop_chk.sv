@@ -1,12 +1,17 @@
 // ============================================================================
-// bya_voter_prop_chk.sv : proven voter properties as SVA
+// bya_voter_prop_chk.sv : voter properties for the proofs and simulation
 // ============================================================================
 
 module bya_voter_prop_chk
   import bya_voter_pkg::*;
 #(
-    parameter  int unsigned GROUPS   = GROUPS_DEFAULT,
-    localparam int unsigned CHANNELS = GROUP_CHANNELS * GROUPS
+    parameter  int unsigned GROUPS       = GROUPS_DEFAULT,
+    parameter  bit          CHECK_FRAME  = 1'b1,
+    parameter  bit          CHECK_RESULT = 1'b1,
+    parameter  bit          CHECK_LATCH  = 1'b1,
+    parameter  bit          CHECK_CLEAR  = 1'b1,
+    parameter  bit          CHECK_VOTE   = 1'b1,
+    localparam int unsigned CHANNELS     = GROUP_CHANNELS * GROUPS
 ) (
     // The checker reads only some fields of the port structs
     /* verilator lint_off UNUSEDSIGNAL */
@@ -19,6 +24,7 @@ module bya_voter_prop_chk
     input logic                  [APB_ADDR_W-1:0] apb_paddr_i,
     input logic                  [APB_DATA_W-1:0] apb_pwdata_i,
     input logic                  [APB_STRB_W-1:0] apb_pstrb_i,
+    input logic                  [APB_DATA_W-1:0] apb_prdata_o,
     input bya_voter_result_t     [    GROUPS-1:0] result_o,
     input logic                                   frame_done_o,
     input logic                                   fail_o,
@@ -37,30 +43,35 @@ module bya_voter_prop_chk
   localparam int unsigned LATENCY = COMMIT_LEAD - SLOT_LEAD;
 
   // ==========================================================================
-  // Register writes that take effect
+  // Register accesses that take effect
   // ==========================================================================
+  logic access;
+  logic read;
   logic full_write;
   logic ctrl_write;
   logic period_write;
   logic clear_write;
+  logic irq_write;
 
-  assign full_write = apb_psel_i && apb_penable_i && apb_pwrite_i && apb_pstrb_i == '1;
+  assign access = apb_psel_i && apb_penable_i;
+  assign read = access && !apb_pwrite_i;
+  assign full_write = access && apb_pwrite_i && apb_pstrb_i == '1;
   assign ctrl_write = full_write && apb_paddr_i == REG_CTRL && apb_pwdata_i[31:2] == '0;
   assign period_write = full_write && apb_paddr_i == REG_FRAME_PERIOD
                       && apb_pwdata_i[31:PERIOD_W] == '0
                       && apb_pwdata_i[PERIOD_W-1:0] >= PERIOD_W'(PERIOD_MIN - 1);
   assign clear_write = full_write && apb_paddr_i == REG_CHAN_CLEAR
                      && apb_pwdata_i[APB_DATA_W-1:CHANNELS] == '0;
+  assign irq_write = full_write && apb_paddr_i == REG_IRQ_STATUS && apb_pwdata_i[31:IRQ_W] == '0;
 
   // ==========================================================================
-  // Reference ticks, frames in flight and pending clears
+  // Reference ticks and frames in flight
   // ==========================================================================
   logic                enable_q;
   logic                external_q;
   logic [PERIOD_W-1:0] period_q;
   logic [PERIOD_W-1:0] timer_q;
   logic [FLIGHT_W-1:0] flight_q;
-  logic [CHANNELS-1:0] pending_q;
   logic                raised;
   logic                accepted;
   logic                dropped;
@@ -76,7 +87,6 @@ module bya_voter_prop_chk
       period_q   <= FRAME_PERIOD_RESET;
       timer_q    <= '0;
       flight_q   <= '0;
-      pending_q  <= '0;
     end else begin
       if (ctrl_write) begin
         enable_q   <= apb_pwdata_i[CTRL_ENABLE];
@@ -90,9 +100,57 @@ module bya_voter_prop_chk
       if (accepted) flight_q <= FLIGHT_W'(1);
       else if (flight_q == FLIGHT_W'(FRAME_CYCLES)) flight_q <= '0;
       else if (flight_q != '0) flight_q <= flight_q + 1'b1;
+    end
+  end
 
+  // ==========================================================================
+  // Reference overrun count, interrupt bit and clears
+  // ==========================================================================
+  logic [ COUNT_W-1:0] overrun_q;
+  logic                overrun_irq_q;
+  logic [CHANNELS-1:0] pending_q;
+  logic [CHANNELS-1:0] applied_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overrun_q     <= '0;
+      overrun_irq_q <= 1'b0;
+      pending_q     <= '0;
+      applied_q     <= '0;
+    end else begin
+      if (dropped) overrun_q <= overrun_q + 1'b1;
+      if (dropped) overrun_irq_q <= 1'b1;
+      else if (irq_write && apb_pwdata_i[IRQ_OVERRUN]) overrun_irq_q <= 1'b0;
+
+      applied_q <= accepted ? pending_q : '0;
       pending_q <= (accepted ? '0 : pending_q) | (clear_write ? apb_pwdata_i[CHANNELS-1:0] : '0);
     end
+  end
+
+  // ==========================================================================
+  // Previous outputs
+  // ==========================================================================
+  bya_voter_result_t [  GROUPS-1:0] result_q;
+  logic                             fail_q;
+  logic              [CHANNELS-1:0] latched_q;
+  logic              [CHANNELS-1:0] latched;
+  logic                             fresh_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CHANNELS; c++) latched[c] = vote_reg_state_q[c].latched;
+  end
+
+  always_ff @(posedge clk_i) begin
+    result_q  <= result_o;
+    fail_q    <= fail_o;
+    latched_q <= latched;
+  end
+
+  // A reset pulse between two clock edges clears the results without a frame
+  // done, so the first cycle after any reset is left out of the output checks.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fresh_q <= 1'b1;
+    else fresh_q <= 1'b0;
   end
 
   // ==========================================================================
@@ -107,6 +165,7 @@ module bya_voter_prop_chk
   bya_sample_t                 low;
   bya_sample_t                 middle;
   logic                        agree;
+  logic                        voted;
 
   bya_voter_slot_t             history_q[LATENCY];
 
@@ -117,6 +176,7 @@ module bya_voter_prop_chk
 
   assign issued = history_q[LATENCY-1];
   assign result = vote_reg_commit_q.result;
+  assign voted  = vote_reg_commit_q.valid && vote_reg_commit_q.enabled;
 
   always_comb begin
     automatic bya_sample_t picked[GROUP_CHANNELS];
@@ -144,111 +204,76 @@ module bya_voter_prop_chk
     agree  = {middle[SAMPLE_W-1], middle} - {low[SAMPLE_W-1], low} <= DEV_W'(issued.cfg.dev_limit);
   end
 
-  logic voted;
-
-  assign voted = vote_reg_commit_q.valid && vote_reg_commit_q.enabled;
-
-  // A reset pulse between two clock edges clears the results without a frame
-  // done, so the first cycle after any reset is left out of the result check.
-  logic fresh_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fresh_q <= 1'b1;
-    else fresh_q <= 1'b0;
-  end
-
   // ==========================================================================
   // Properties
   // ==========================================================================
-  // One frame done, exactly FRAME_CYCLES after each accepted tick
-  a_frame_done_after_tick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   accepted |=> !frame_done_o [* FRAME_CYCLES - 1] ##1 frame_done_o);
-
-  a_frame_done_only_after_tick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   frame_done_o |-> flight_q == FLIGHT_W'(FRAME_CYCLES));
-
-  // Every dropped tick is one overrun
-  a_overrun_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped |=> overrun_count_q == $past(
-      overrun_count_q
-  ) + 1'b1 && irq_status_q[IRQ_OVERRUN]);
-
-  a_overrun_only_dropped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !dropped |=> overrun_count_q == $past(
-      overrun_count_q
-  ));
-
-  // Results move only in the frame-done cycle
-  a_results_at_frame_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !frame_done_o && !fresh_q |-> $stable(
-      result_o
-  ) && $stable(
-      fail_o
-  ));
-
-  // Vote against the sorted reference
-  a_vote_median :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   voted && count == 2'd3 |-> result.valid && result.value == middle);
-
-  a_vote_mean :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   voted && count == 2'd2 |-> result.valid == agree
-                                              && (!agree || result.value == bya_sample_t'(sum[DEV_W-1:1])));
-
-  a_vote_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   voted && count == 2'd1 |-> result.valid == issued.cfg.single_ok
-                                              && (!result.valid || result.value == low));
-
-  a_vote_none :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   voted && count == 2'd0 |-> !result.valid && result.fail);
-
-  // A latched channel is released only by its applied clear
-  for (genvar c = 0; c < int'(CHANNELS); c++) begin : g_latch
-    a_latch_held :
+  // Each is one expression, so that the proof harness can prove them too
+  if (CHECK_FRAME) begin : g_frame
+    // one frame done, exactly FRAME_CYCLES after each accepted tick
+    a_frame_done :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     vote_reg_state_q[c].latched
-                     |=> vote_reg_state_q[c].latched || seq_vote_clear_q[c]);
+                     frame_done_o == (flight_q == FLIGHT_W'(FRAME_CYCLES)));
+
+    // every dropped tick is one overrun
+    a_overrun_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     overrun_count_q == overrun_q && irq_status_q[IRQ_OVERRUN] == overrun_irq_q);
+
+    a_overrun_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (!read || apb_paddr_i != REG_OVERRUN_COUNT || apb_prdata_o == overrun_q)
+                     && (!read || apb_paddr_i != REG_IRQ_STATUS
+                         || apb_prdata_o[IRQ_OVERRUN] == overrun_irq_q));
   end
 
-  // A pending clear is applied at the next accepted tick and no other
-  a_clear_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_clear_q == pending_q);
+  if (CHECK_RESULT) begin : g_result
+    // results move only in the frame-done cycle
+    a_results_at_frame_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     fresh_q || frame_done_o || (result_o == result_q && fail_o == fail_q));
+  end
 
-  a_clear_at_tick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accepted |=> seq_vote_clear_q == $past(
-      pending_q
-  ));
+  if (CHECK_LATCH) begin : g_latch
+    // a latched channel is released only by its applied clear
+    a_latch_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     fresh_q || (latched_q & ~latched & ~seq_vote_clear_q) == '0);
+  end
 
-  a_clear_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !accepted |=> seq_vote_clear_q == '0);
+  if (CHECK_CLEAR) begin : g_clear
+    // a pending clear reads back and is applied once, at the next accepted tick
+    a_clear_pending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pending_clear_q == pending_q);
+
+    a_clear_applied :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) seq_vote_clear_q == applied_q);
+
+    a_clear_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !read || apb_paddr_i != REG_CHAN_CLEAR
+                     || apb_prdata_o == APB_DATA_W'(pending_q));
+  end
+
+  if (CHECK_VOTE) begin : g_vote
+    // vote against the sorted reference
+    a_vote_median :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !voted || count != 2'd3 || (result.valid && result.value == middle));
+
+    a_vote_mean :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !voted || count != 2'd2
+                     || (result.valid == agree
+                         && (!agree || result.value == bya_sample_t'(sum[DEV_W-1:1]))));
+
+    a_vote_single :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !voted || count != 2'd1
+                     || (result.valid == issued.cfg.single_ok && (!result.valid || result.value == low)));
+
+    a_vote_none :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !voted || count != 2'd0 || (!result.valid && result.fail));
+  end
 
 endmodule
-
-bind bya_voter bya_voter_prop_chk #(
-    .GROUPS(GROUPS)
-) u_voter_prop_chk (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .frame_sync_i     (frame_sync_i),
-    .apb_psel_i       (apb_psel_i),
-    .apb_penable_i    (apb_penable_i),
-    .apb_pwrite_i     (apb_pwrite_i),
-    .apb_paddr_i      (apb_paddr_i),
-    .apb_pwdata_i     (apb_pwdata_i),
-    .apb_pstrb_i      (apb_pstrb_i),
-    .result_o         (result_o),
-    .frame_done_o     (frame_done_o),
-    .fail_o           (fail_o),
-    .seq_vote_clear_q (seq_vote_clear_q),
-    .seq_vote_slot_q  (seq_vote_slot_q),
-    .vote_reg_commit_q(vote_reg_commit_q),
-    .vote_reg_state_q (vote_reg_state_q),
-    .pending_clear_q  (u_regs.clear_q),
-    .overrun_count_q  (u_regs.overrun_count_q),
-    .irq_status_q     (u_regs.irq_status_q)
-);

@@ -54,45 +54,73 @@ clear task was first run by PDR as well, and timed out after 1,200 s. The
 reach task is a cover to depth 40, in which the three covers are reached at
 steps 11, 11 and 13.
 
-1.2 Harnesses
+1.2 Property checker
+--------------------
+
+The properties of the frame, result, latch and clear tasks are written once,
+in the property checker ``bya_voter_prop_chk``. The checker holds a
+reference of the frame sequencing, written from the Biya Sensor Voter
+Interface Specification (sections 5.1, 5.2 and 7). It follows the APB writes
+that take effect to CTRL, FRAME_PERIOD, CHAN_CLEAR and IRQ_STATUS, and keeps
+its own period timer, frame-in-flight counter, overrun count, overrun
+interrupt bit, pending clears and applied clear pulse. It also keeps a sorted
+reference of the vote, built for every enabled group's commit from the
+usable samples of its slot six cycles earlier.
+
+Each property is a clocked assertion of one expression, so that the proof
+front end can prove it and the simulators can run it. The checker's
+parameters select the property groups listed in the following table. Every
+group is enabled in simulation.
+
+.. table:: Property groups of the checker
+
+   ============ ============================================================
+   Parameter    Properties
+   ============ ============================================================
+   CHECK_FRAME  ``frame_done_o`` follows the frame-in-flight counter, and
+                OVERRUN_COUNT and IRQ_STATUS.OVERRUN follow the reference,
+                in the register block and on every APB read
+   CHECK_RESULT ``result_o`` and ``fail_o`` change only in the frame-done
+                cycle
+   CHECK_LATCH  A latched-out channel stays out until its clear pulse
+   CHECK_CLEAR  The pending clears follow the reference and read back on
+                CHAN_CLEAR, and the clear pulse equals the pending set of
+                the previous accepted tick and is zero otherwise
+   CHECK_VOTE   The vote of three, two, one and no usable channels equals
+                the sorted reference
+   ============ ============================================================
+
+Because a reset can be shorter than a clock cycle, the result and latch
+checks leave out the first cycle after a reset.
+
+1.3 Harnesses
 -------------
 
-The voter's harness holds a reference of the frame sequencing, written from
-the Biya Sensor Voter Interface Specification (sections 5.1, 5.2 and 7). It
-follows the APB writes that take effect to CTRL, FRAME_PERIOD, CHAN_CLEAR
-and IRQ_STATUS, and keeps its own period timer, frame-in-flight counter,
-overrun count, overrun interrupt bit and pending clears. Each property is an
-immediate assertion against this reference. The overrun count, the overrun
-bit and the pending clears are checked at the ports, on every APB read of
-OVERRUN_COUNT, IRQ_STATUS and CHAN_CLEAR. The frame, latch and clear tasks
-add strengthening invariants that tie the reference to the voter's control
-register, period timer, frame step, pending clears and clear pulse, and the
-frame tasks also to its overrun counter and interrupt bit. The latch task reads the latch state
-at the output of the vote pipeline, and the clear task compares the clear
-pulse of the frame sequencer with the reference.
+The voter's harness instantiates the voter and the property checker, and
+selects the checker's groups from its own task parameters. The clear group
+is enabled in the frame and latch tasks as well, because their induction
+needs it. The vote group is disabled, so the vote properties run in
+simulation only. The vote value is proven on its own unit instead.
 
-The inputs are free in every cycle, with one assumption: ``apb_penable_i``
-is high only with ``apb_psel_i``. Reset is applied in the first cycle only,
-so a reset during a frame is not covered by the proofs.
+The harness adds the assumption and the strengthening invariants. The
+invariants tie the checker's reference to the voter's control register,
+period timer and frame step in the frame, latch and clear tasks. The inputs
+are free in every cycle, with one assumption: ``apb_penable_i`` is high only
+with ``apb_psel_i``. Reset is applied in the first cycle only, so a reset
+during a frame is not covered by the proofs.
+
+In simulation the checker is bound to ``bya_voter`` at the configured GROUPS
+by a separate bind file, which the simulations list and the proofs do not
+read.
 
 The vote harness drives the value unit with free samples, usable flags,
 SINGLE_OK and DEV_LIMIT, and sorts the usable samples itself. It checks the
 value, ``valid``, ``degraded``, ``fail`` and ``disagree`` for three, two,
 one and no usable channels (section 6.2 and 6.3 of the specification). The
 usable flags come from the pipeline stage before the unit and are not part
-of the proof.
-
-1.3 Property checker in simulation
-----------------------------------
-
-The property checker ``bya_voter_prop_chk`` states the same properties as
-concurrent assertions and is bound to ``bya_voter`` in every simulation of
-the voter's testbench, at the configured GROUPS. It keeps the same tick and
-clear reference, compares the vote of every enabled group's commit with the
-sorted reference of its slot six cycles earlier, and checks the overrun
-count and interrupt bit in the register block directly. Because a reset can
-be shorter than a clock cycle, the result check leaves out the first cycle
-after a reset.
+of the proof. Its sorted reference is separate from the checker's, because
+it works on the unit's ports at a parameterised sample width, where the
+checker works on the voter's slot and commit records at the full width.
 
 1.4 Planted fault
 -----------------

@@ -138,6 +138,10 @@ of the RTL to show that the frame proof and the checker can fail.
                                                 ``overrun`` test
    ============================================ ============================================
 
+The simulation outcome was recorded with an earlier checker, in which
+``a_overrun_counted`` was a property of its own. Its check is now part of
+``a_overrun_count``, and the test bug has not been rerun against it.
+
 1.5 Proof front end
 -------------------
 

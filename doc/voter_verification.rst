@@ -8,9 +8,9 @@ Biya Sensor Voter Verification Results
 1.1 Proofs
 ----------
 
-``make formal-voter`` runs the SymbiYosys tasks below through the proof
-runner of the lockstep checker, ``FORMAL_VOTER_JOBS`` at a time (2 by
-default). Only a run that ends in PASS counts. An error, a failed assertion,
+``make formal`` runs the SymbiYosys tasks below together with those of the
+lockstep checker, ``FORMAL_JOBS`` at a time, and ``make formal-voter`` runs
+the voter's alone, ``FORMAL_VOTER_JOBS`` at a time (2 by default). Only a run that ends in PASS counts. An error, a failed assertion,
 an unknown result and a time-out (1,200 s a task by default) each fail the
 target. The frame, result, latch and clear tasks prove the whole voter at
 one or two groups. The vote tasks prove the value unit of the vote pipeline
@@ -168,15 +168,14 @@ branches, on a run that fails and is not a known failure, and on a waiver
 that no longer matches a coverage point. Every excluded line is listed in
 ``dv/voter/coverage_waivers.txt`` with its reason.
 
-Two runs of the lists are left out. The extra seeds of ``make test
-SEEDS=N`` are not run, and ``vr6_frame_period_max`` is not run, because its
-one frame of 2^24 cycles takes about four minutes on the coverage build.
-The GROUPS = 8 build is not measured, since a second coverage build would
-double the build time in CI.
+The extra seeds of ``make test SEEDS=N`` are not run, and neither is the
+list of ``make test-voter-long``, whose one frame of 2^24 cycles takes
+minutes. The GROUPS = 8 build is not measured, since a second coverage
+build would double the build time in CI.
 
-The figures of the last run are given in the following table. That run
-merged 58 passing runs, which is every test of the lists but the one left
-out. The package and the top level hold no counted line of their own.
+The figures of the last run (``make test-voter-vl coverage-voter``) are
+given in the following table. That run merged the 58 passing runs of the
+lists. The package and the top level hold no counted line of their own.
 
 .. table:: Voter line and branch coverage (make coverage-voter)
 
@@ -254,8 +253,8 @@ the same GROUPS, and fails on a difference or a missing log or line.
 cover list in its lists. ``make coverage-voter-digests`` repeats the
 comparison on the logs of the last runs.
 
-The comparison has not yet been run on the figures above, because the test
-build's logs of the cover list were not there when they were measured.
+In the run of section 2.1 the digests of all 58 runs matched those of the
+test build.
 
 3 Mutants
 =========

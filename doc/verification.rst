@@ -64,7 +64,8 @@ of their own.
    bya_replay_log.sv               87/89        44/44        0
    bya_replay_log_record.sv        82/82        30/30        0
    bya_replay_log_replay.sv        104/104      41/41        0
-   bya_signature.sv                148/148      64/64        0
+   bya_signature.sv                87/87        35/35        0
+   bya_signature_core.sv           44/44        23/23        0
    bya_stagger.sv                  54/54        20/20        2
    bya_state_ckpt.sv               79/79        51/51        6
    bya_state_ckpt_restore.sv       65/65        30/31        0
@@ -75,7 +76,7 @@ of their own.
    bya_store_fifo_read.sv          58/58        81/81        0
    bya_sync_ctrl.sv                184/184      222/222      0
    macro/fakeram_256x128.sv        6/6          4/4          0
-   Total                           1404/1406    970/971      55
+   Total                           1387/1389    964/965      55
    Total, per cent                 99.9 %       99.9 %
    =============================== ============ ============ ========
 

@@ -9,6 +9,10 @@ rolls both cores back to a SECDED-protected golden image while device reads
 and interrupts are replayed from a log. Only repeated or unrecoverable faults
 raise the safe-state (feathering) request.
 
+The repository also holds a companion block that builds, tests and lays out
+alone: `bya_voter`, a triple-redundant sensor voter for the blade angles and
+the rotor speed, with drift tracking (see [Sensor voter](#sensor-voter)).
+
 ## Block diagram
 
 ```
@@ -76,15 +80,17 @@ raise the safe-state (feathering) request.
 |------------------|--------------|
 | `make lint`      | Verilator -Wall and slang on the RTL, with and without the bound checkers; any slang warning outside two waived rules fails |
 | `make elab`      | Synthesis front end: no latch, loop, undriven or multiply driven net |
-| `make test`      | Unit and top-level tests and the core models' smoke tests on Verilator (random start state) and on the simulator (from X); `SEEDS=N` adds campaign seeds |
-| `make coverage`  | Line and branch coverage of the RTL (90 % each) and the test plan's cover points |
+| `make test`      | Unit and top-level tests and the core models' smoke tests on Verilator (random start state) and on the simulator (from X), and the voter's tests at 4 and 8 groups; `SEEDS=N` adds campaign seeds and voter random seeds |
+| `make coverage`  | Line and branch coverage of each block's RTL (90 % each), the test plans' cover points, and the port digests of the coverage build against the test build |
 | `make formal`    | SymbiYosys proofs at small sizes, all unbounded, and their cover points |
-| `make mutants`   | The 30 deliberate one-line RTL faults of dv/mutants/mutants.tsv against their tests |
+| `make mutants`   | The deliberate one-line RTL faults of dv/mutants/mutants.tsv against their tests, 30 rows per block |
 | `make model`     | Murphi models of the epoch protocol and the load path (outside CI) |
 | `make synth`     | Synthesis of the whole block at 575 MHz on ASAP7 (outside CI) |
 | `make pnr`       | Layout of each unit at the slow and fast corners (outside CI) |
 | `make equiv`     | Equivalence of each routed netlist with its RTL (outside CI) |
 | `make gls`       | One top-level test on the synthesized netlist and a reset check from X (outside CI) |
+| `make synth BLOCK=voter` (likewise `pnr`, `equiv`, `gls`) | The same sign-off steps for the sensor voter, laid out whole (outside CI) |
+| `make test-voter-long` | The voter's one-frame test of the longest frame period, 2^24 cycles (outside CI) |
 | `make programs`  | Rebuild the pitch-loop programs, Spike logs and traces |
 
 The test command of this project, which CI runs, is:
@@ -160,7 +166,7 @@ Verification figures (details in Biya-DCLS Verification Results):
 | Check | Result | Make target |
 |---|---|---|
 | Test lists, Verilator and simulator | 318 top-level, 75 unit and 21 core-model smoke tests, all passing on both | `make test` |
-| Line and branch coverage of rtl/ | 99.9 % lines (1404/1406), 99.9 % branches (970/971), 55 points waived with reasons, against 90 % | `make coverage` |
+| Line and branch coverage of the checker's RTL | 99.9 % lines (1387/1389), 99.9 % branches (964/965), 55 points waived with reasons, against 90 % | `make coverage` |
 | Cover points of the test plan | 96 of 99 hit over 318 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
 | Port digests, coverage build against test build | 318 of 318 top-level runs identical | `make coverage` |
 | Stagger line exact delay, D = 1, 2, 3 | proved (unbounded) | `make formal` |
@@ -188,3 +194,106 @@ behaviour, each with its reason.
 | Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
 | Interrupt lines in replay | Recorded lines stop at the trap's commit, so a handler that reads `mip` can see a different value in replay. |
+
+## Sensor voter
+
+`bya_voter` takes three sensor channels for each measured quantity, the
+angle of each blade and the rotor speed, and votes one value per quantity at
+every control frame. It decides which channels are usable, votes the median
+of three or the mean of two that agree, tracks each channel's slow drift
+from the voted value, and latches a channel out after a persistent
+disagreement or an excessive drift. All results change together in one
+cycle, and the result registers have no read side effects, so the lockstep
+cores can read them inside their speculative-read window. The block has no
+connection to `bya_dcls`. It is specified in the Biya Sensor Voter Interface
+Specification, and its verification in Biya Sensor Voter Verification
+Results.
+
+```
+ sensor_sample_i (3 x GROUPS channels)        frame_sync_i
+        |                                          |
+        v                                          v
+ +-------------+  snapshot  +------------------+  one group   +--------------+   +-------------+
+ | capture     |----------->| frame sequencer  |  per cycle   | vote         |<->| drift       |
+ | sample, age |            | timer, sync,     |------------->| pipeline     |   | tracker     |
+ | prescaler   |            | shadows, clears  |              | usable, vote,|   | 41-bit      |
+ +-------------+            +------------------+              | persistence  |   | estimates   |
+        |                           ^                         +--------------+   +-------------+
+        |                           | configuration                  | commit per group
+        |                  +---------------------------------------------------+
+        +----------------->| registers and APB4 target                         |--> result_o,
+          latest samples   | results, status, fault record, counters, IRQ      |    frame_done_o,
+                           +---------------------------------------------------+    fail_o, irq_o
+```
+
+Features:
+
+- GROUPS of three channels each, 1 to 8 by parameter and 4 by default, with
+  24-bit samples taken on every channel in every cycle, the latest one
+  winning.
+- Frame ticks from an internal period timer of 32 to 2^24 cycles or from an
+  external frame sync, chosen at once by register. A tick during a frame is
+  dropped and counted as an overrun.
+- At each accepted tick the configuration shadows load, pending channel
+  clears apply and every channel is copied in one cycle. Each group then
+  takes its own slot in a pipeline that handles one group per cycle.
+- A channel is usable when its group and the channel are enabled, it is not
+  latched out, its sample is free of an error flag, younger than TIMEOUT and
+  inside the group's range. Three usable channels give the median, two give
+  their floor mean when they agree within DEV_LIMIT, and one gives a
+  degraded result if SINGLE_OK is set. Otherwise the group fails and holds
+  its last valid value.
+- Exact deviations, disagreement flags, persistence counts with latch-out at
+  PERSIST (1 to 15), and a drift estimate of 41 bits per channel with
+  DRIFT_SHIFT 0 to 15 and full-precision warning and limit compares.
+- APB4 target with sticky causes, a fault record of the first latch-out,
+  frame and overrun counters and five interrupt sources. The C register
+  header is sw/bya_voter_regs.h.
+
+### Measured results
+
+The voter's targets are results within 20 cycles of the tick at four
+groups, frames every 32 cycles, samples on all channels in every cycle, and
+575 MHz on ASAP7 (Biya Sensor Voter Interface Specification, section 5.3). Every figure below names the make target
+that measured it.
+
+| Target | Requirement | Measured | Make target (test) |
+|---|---|---|---|
+| Tick to results, four groups | 20 cycles | 12 | `make test` (measure_latency) |
+| Tick to results, eight groups | GROUPS + 8 by the specification | 16 | `make test` (measure_latency) |
+| Frame period, internal timer | 32 cycles | 32 at FRAME_PERIOD = 31 | `make test` (measure_period) |
+| Closest accepted external ticks, four / eight groups | none stated | 13 / 17 cycles | `make test` (measure_period) |
+| Samples on every channel in every cycle | every cycle | every cycle, in every random test | `make test` (random_*) |
+| Synthesis at 1,739 ps, ASAP7 slow corner | no negative slack | 21,422 cells, 5,315 registers, 3,397.1 um2; +35 ps by the layout estimate, -15.8 ps by ideal clocks before repair | `make synth BLOCK=voter` |
+| Layout of the whole voter at the WC and BC corners | every net routed, no DRC violation, no negative slack | 29,963 cells, 4,036.7 um2, 0 unrouted nets, 0 router DRC violations; setup +165.01 ps and hold +29.39 ps (WC), setup +626.52 ps and hold +7.96 ps (BC) | `make pnr BLOCK=voter` |
+| Routed netlist against its RTL | equal | equivalent | `make equiv BLOCK=voter` |
+| Synthesized netlist | one test and a reset check | random_vote passes, every control output known after reset from X | `make gls BLOCK=voter` |
+
+Verification figures:
+
+| Check | Result | Make target |
+|---|---|---|
+| Voter test lists at 4 and 8 groups, Verilator and simulator | 58 tests at each size, all passing on both | `make test` |
+| Longest frame period, one frame of 2^24 cycles | passes at 4 and 8 groups on Verilator, and on the simulator with the larger run limit of its target | `make test-voter-long` |
+| Line and branch coverage of the voter's RTL | 100 % lines (749/749), 100 % branches (226/226), 1 point waived with its reason, against 90 %; port digests of all 58 runs equal to the test build's | `make coverage` |
+| Cover points of the voter's test plan | 39 of 39 hit over 58 passing runs, none waived | `make coverage` |
+| Frame done exactly GROUPS + 8 cycles after each accepted tick, every other tick an overrun | proved (unbounded, 12- and 14-induction at one and two groups) | `make formal` |
+| Results change only at frame done, all groups together | proved (unbounded, PDR, two groups) | `make formal` |
+| Vote equals a sorted reference, deviations exact | proved (unbounded, 6-induction, 6-bit and 24-bit samples) | `make formal` |
+| Latched-out channel stays out until its clear, a clear applied exactly once | proved (unbounded, 12-induction, one group) | `make formal` |
+| Mutants (30 deliberate one-line test bugs) | 28 killed, 2 proved equivalent (M50, M52) | `make mutants` |
+
+### Known issues
+
+This is release 1.0 of the voter. Every feature of its specification is
+built, every test of its lists passes, its 30 mutant rows are closed, and
+no data corruption or hang is known. The items below are limits of the
+verification, each with its reason.
+
+| Item | Status and reason |
+|---|---|
+| Value unit stage 2 by ideal clocks | The path from the pair differences to the deviation of the mean of two (`u_vote.u_value.dev_s2_q`) misses the clock by 15.8 ps by ideal clocks before repair. It meets the clock by the layout estimate (+35 ps) and after layout (+165.01 ps WC setup). |
+| Longest frame period outside `make test` | `vr6_frame_period_max` simulates one frame of 2^24 cycles, which takes minutes, so it runs in `make test-voter-long` and not in CI. |
+| Reach of the proofs | The frame, latch and clear proofs run at one and two groups, with reset only in the first cycle. At four and eight groups and for resets in mid-frame these properties are checked by the property checker in simulation. The vote proofs take the usable flags as free inputs. |
+| Sizes simulated | The tests run at four and eight groups. One group is checked by lint only. |
+| Counter ranges | An age counting up to 65,535 from a sample, and the wrap of FRAME_COUNT and OVERRUN_COUNT, are not reached by a test. A persistence count of 15 cannot be seen, because the channel latches out when it gets there. |

@@ -463,10 +463,12 @@ fault equivalent.
 5 Continuous integration
 ========================
 
-CI runs ``make lint elab test coverage formal mutants FORMAL_JOBS=4`` on a
-clean clone. The line was last run on this 8-core machine on the released
-design and passed in 1,928 s (about 32 minutes) with 836 tests passed and
-none failed: 318 top-level, 37 and 38 unit and 21 core-model smoke tests on
-each simulator, and the coverage runs. Its ``make formal`` passed 8 of 8
-tasks, and its ``make mutants`` reported 23 rows killed, 5 proved
-equivalent and 2 waived.
+CI runs ``make lint elab test coverage formal mutants FORMAL_JOBS=6`` on a
+clean clone, for both blocks. The line was last run on this 8-core machine
+with both blocks and passed in 3,347 s (about 56 minutes, with other builds
+running on the machine for part of it) with 1,077 tests passed and none
+failed: 318 top-level, 37 and 38 unit and 21 core-model smoke tests of the
+checker and 58 voter tests at each of two sizes, on each simulator, and the
+coverage runs of both blocks. Its ``make formal`` passed 17 of 17 tasks, and
+its ``make mutants`` reported 51 rows killed, 7 proved equivalent and 2
+waived over both blocks' 60 rows.

@@ -297,4 +297,5 @@ verification, each with its reason.
 | Reach of the proofs | The frame, latch and clear proofs run at one and two groups, with reset only in the first cycle. At four and eight groups and for resets in mid-frame these properties are checked by the property checker in simulation. The vote proofs take the usable flags as free inputs. |
 | Sizes simulated | The tests run at four and eight groups. One group is checked by lint only. |
 | Counter ranges | An age counting up to 65,535 from a sample, and the wrap of FRAME_COUNT and OVERRUN_COUNT, are not reached by a test. A persistence count of 15 cannot be seen, because the channel latches out when it gets there. |
+| Unique case warning from X | On the simulator from X, the value unit's `unique case` on its vote case warns once at time zero, before reset has acted on the pipeline. The tests pass, and the warning does not recur after reset. |
 | Time of the CI line | The CI line for both blocks took 3,347 s (about 56 minutes) on the 8-core machine, against an aim of about half an hour, with other builds running for part of it (`bash .ci/run`). The voter's testbench puts every test in one process, which the C++ compiler takes about five minutes to build, and it is built three times (two sizes and coverage). |

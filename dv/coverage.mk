@@ -80,7 +80,7 @@ coverage: coverage-build $(TOP_TESTS)
 	@rc=0; \
 	python3 -c "$$COVERAGE_SUMMARY" $(COV_DIR)/merged.info $(COV_WAIVERS) $(COV_RTL_PREFIX) \
 	  $(COV_SKIP_PREFIX) $(COV_MIN) | tee $(COV_DIR)/summary.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
-	python3 -c "$$COVER_POINT_SUMMARY" $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top $(COV_WAIVERS) \
+	python3 -c "$$COVER_POINT_SUMMARY" $(COV_WAIVERS) $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top \
 	  | tee $(COV_DIR)/cover_points.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
 	python3 -c "$$DIGEST_COMPARE" $(TOP_TESTS) $(DIGEST_LOGS) $(COV_DIR)/logs/top \
 	  | tee $(COV_DIR)/digests.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
@@ -88,7 +88,7 @@ coverage: coverage-build $(TOP_TESTS)
 
 # Cover points of the test plan alone, from the logs of the last run
 coverage-points:
-	@python3 -c "$$COVER_POINT_SUMMARY" $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top $(COV_WAIVERS)
+	@python3 -c "$$COVER_POINT_SUMMARY" $(COV_WAIVERS) $(COV_DIR)/runs/top.txt $(COV_DIR)/logs/top
 
 # Port digests of the last coverage run against the test build's logs
 coverage-digests: $(TOP_TESTS)
@@ -191,68 +191,6 @@ print("coverage: %s" % ("FAIL" if problems else "PASS"))
 sys.exit(1 if problems else 0)
 endef
 export COVERAGE_SUMMARY
-
-# ----------------------------------------------------------------------------
-# Sum of the cover point counts of the passing top-level runs
-# ----------------------------------------------------------------------------
-# Every passing run prints each point as "COVER name count" at its end. A
-# passing run without the lines, or a point with no hit, fails.
-define COVER_POINT_SUMMARY
-import os, re, sys
-
-runs, logdir, waiver_file = sys.argv[1:4]
-totals = {}
-problems = []
-
-# Points that no legal stimulus can reach, each with its reason
-waived = {}
-for number, text in enumerate(open(waiver_file), 1):
-    fields = text.strip().split(None, 2)
-    if fields and fields[0] == "cover":
-        if len(fields) < 3:
-            problems.append("%s:%d: a cover waiver needs the point and a reason" % (waiver_file, number))
-        else:
-            waived[fields[1]] = fields[2]
-passed = 0
-for text in open(runs):
-    match = re.match(r"^cov-top PASS (\S+) seed (\S+)$$", text.strip())
-    if not match:
-        continue
-    passed += 1
-    log = os.path.join(logdir, "%s_%s.log" % match.groups())
-    seen = 0
-    for line in open(log, errors="replace"):
-        point = re.match(r"^COVER (\S+) (\d+)$$", line.strip())
-        if point:
-            seen += 1
-            totals[point.group(1)] = totals.get(point.group(1), 0) + int(point.group(2))
-    if seen == 0:
-        problems.append("%s has no cover point lines" % log)
-if passed == 0:
-    problems.append("no passing top-level run")
-
-width = max([len(name) for name in totals] + [10])
-print("%-*s %10s" % (width, "cover point", "hits"))
-for name in sorted(totals):
-    print("%-*s %10d" % (width, name, totals[name]))
-missed = sorted(name for name in totals if totals[name] == 0 and name not in waived)
-for name in missed:
-    problems.append("cover point %s is not hit" % name)
-for name in sorted(waived):
-    if name not in totals:
-        problems.append("waived cover point %s is not in the runs" % name)
-    elif totals[name]:
-        problems.append("waived cover point %s is hit %d times; remove its waiver" % (name, totals[name]))
-    else:
-        print("cover points: %s waived: %s" % (name, waived[name]))
-hit = sum(1 for name in totals if totals[name])
-print("cover points: %d of %d hit, %d waived, over %d passing runs" % (hit, len(totals), len(waived), passed))
-for problem in problems:
-    print("coverage: " + problem)
-print("cover points: %s" % ("FAIL" if problems else "PASS"))
-sys.exit(1 if problems else 0)
-endef
-export COVER_POINT_SUMMARY
 
 # ----------------------------------------------------------------------------
 # Port digests of the coverage build against the test build
@@ -377,7 +315,7 @@ coverage-voter: coverage-voter-build
 
 # Cover points of the last voter run
 coverage-voter-points:
-	@python3 -c "$$VOTER_COVER_POINT_SUMMARY" $(COV_VOTER_WAIVERS) \
+	@python3 -c "$$COVER_POINT_SUMMARY" $(COV_VOTER_WAIVERS) \
 	  $(foreach groups,$(COV_VOTER_GROUPS),$(COV_VOTER_DIR)/runs/g$(groups).txt $(COV_VOTER_DIR)/logs/g$(groups))
 
 # Port digests of the last voter run against the logs of make test-voter
@@ -386,11 +324,12 @@ coverage-voter-digests:
 	  $(foreach groups,$(COV_VOTER_GROUPS),$(BUILD)/logs/voter_g$(groups)_vl $(COV_VOTER_DIR)/logs/g$(groups))
 
 # ----------------------------------------------------------------------------
-# Sum of the voter's cover point counts over its passing runs
+# Sum of the cover point counts of the passing runs
 # ----------------------------------------------------------------------------
-# Arguments: the waiver file, then a run summary and its log folder for each
-# coverage build.
-define VOTER_COVER_POINT_SUMMARY
+# Every passing run prints each point as "COVER name count" at its end. A
+# passing run without the lines, or a point with no hit, fails. Arguments:
+# the waiver file, then a run summary and its log folder for each build.
+define COVER_POINT_SUMMARY
 import os, re, sys
 
 waiver_file = sys.argv[1]
@@ -411,7 +350,7 @@ for number, text in enumerate(open(waiver_file), 1):
 passed = 0
 for runs, logdir in builds:
     for text in open(runs):
-        match = re.match(r"^cov-voter-g\d+ PASS (\S+) seed (\S+)$$", text.strip())
+        match = re.match(r"^cov-[A-Za-z0-9_-]+ PASS (\S+) seed (\S+)$$", text.strip())
         if not match:
             continue
         passed += 1
@@ -425,9 +364,9 @@ for runs, logdir in builds:
         if seen == 0:
             problems.append("%s has no cover point lines" % log)
 if not builds:
-    problems.append("no voter coverage build given")
+    problems.append("no coverage build given")
 if passed == 0:
-    problems.append("no passing voter run")
+    problems.append("no passing run")
 
 width = max([len(name) for name in totals] + [10])
 print("%-*s %10s" % (width, "cover point", "hits"))
@@ -443,13 +382,13 @@ for name in sorted(waived):
     else:
         print("cover points: %s waived: %s" % (name, waived[name]))
 hit = sum(1 for name in totals if totals[name])
-print("cover points: %d of %d hit, %d waived, over %d passing voter runs" % (hit, len(totals), len(waived), passed))
+print("cover points: %d of %d hit, %d waived, over %d passing runs" % (hit, len(totals), len(waived), passed))
 for problem in problems:
     print("coverage: " + problem)
 print("cover points: %s" % ("FAIL" if problems else "PASS"))
 sys.exit(1 if problems else 0)
 endef
-export VOTER_COVER_POINT_SUMMARY
+export COVER_POINT_SUMMARY
 
 # ----------------------------------------------------------------------------
 # Port digests of the voter's coverage build against its test build

@@ -407,3 +407,87 @@ The findings on the sensor voter are listed in the following table.
        (specification sections 4, 5.1, 6.6 and 7.2).
      - Directed tests ``vr6_record_age_ctrl`` and
        ``vr6_frame_period_max`` (one frame of 2^24 cycles).
+
+4 Current-loop controller
+=========================
+
+The findings FR-1 to FR-6 were raised on the current-loop controller's
+plan, each with a failing case, before its RTL was written. Their fixes are
+part of the Biya Current-Loop Controller Interface Specification, and each
+is covered by a directed test of the controller's testbench, named in the
+table. The expected values of these tests come from the controller's
+reference model, which was written from the specification. A test that
+fails is listed with its reason in the controller's known-issues list.
+
+The findings on the current-loop controller are listed in the following
+table.
+
+.. list-table:: Current-loop controller review findings
+   :header-rows: 1
+   :widths: 6 34 7 30 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR-1
+     - SAMPLE_WINDOW had no bound against the period. At PERIOD 256 and
+       SAMPLE_WINDOW 600 with the ADC stopped, every trigger reopened the
+       window before it timed out, so no bad step was counted and the axis
+       never tripped. At SAMPLE_WINDOW 480 a step was still in flight at
+       the next trigger, which reloaded its shadow under it.
+     - high
+     - SAMPLE_WINDOW + 128 must not exceed 2 x PERIOD, and writes of
+       SAMPLE_WINDOW or PERIOD that break it are refused. A trigger that
+       finds a window open closes it as a bad step first, and the shadow
+       cannot change under a step in flight (specification sections 5.6
+       and 8.2).
+     - Directed test ``fr1_window_bound``.
+   * - FR-2
+     - With one growth bit, both PI outputs saturated at 32,767 gave a
+       vector of K x 1.414 = 2.33, which wrapped in the vectoring
+       iterations, so the magnitude was wrong and the step was not marked
+       limited.
+     - high
+     - Two growth bits (range +-4), and id and iq saturate to 16 bits after
+       the gain correction (specification section 6.8).
+     - Directed test ``fr2_saturated_vector``.
+   * - FR-3
+     - The angle advance took delta from the previous trigger's angle even
+       when that angle carried the error flag. With ADVANCE 384, a flagged
+       angle of 40,000 between valid angles of 10,000 and 10,400 turned the
+       output angle by 114 degrees for a whole period.
+     - high
+     - delta is formed from raw angles, a flagged angle never becomes the
+       previous angle, and delta is zero while the previous angle is
+       invalid. ANGLE_OFFSET is shadowed (specification section 5.2).
+     - Directed test ``fr3_flagged_angle_advance``.
+   * - FR-4
+     - Window membership was decided after calibration, so a stray sample
+       presented two cycles before the trigger was taken into the new
+       window and the fresh sample of that phase was dropped.
+     - medium
+     - Every sample is classified in the cycle it is presented, and a
+       sample in the trigger cycle is stray (specification section 5.3).
+     - Directed test ``fr4_stray_before_trigger``.
+   * - FR-5
+     - The dead-time rule and its proof disagreed. At PERIOD 256, DEAD_TIME
+       100 and a compare of 254, one reading drove a duty of 0.990 and
+       failed the proof.
+     - low
+     - Each gate turns on only after its own command has been on for more
+       than DEAD_TIME cycles, so short command pulses vanish
+       (specification section 4.3).
+     - Directed test ``fr5_dead_time_short_pulse``.
+   * - FR-6
+     - An error-flagged sample followed by a clean one, a commit in a
+       valley cycle, a trip clear without a new enable, and a trip bound of
+       two cycles each had two readings.
+     - low
+     - The error clears the phase and a later clean sample completes the
+       set, a commit in a valley cycle waits for the next valley, a trip
+       clears ENABLE, and the system and software trip bound is three
+       cycles (specification sections 4.2, 5.3, 7.1 and 7.2).
+     - Directed tests ``fr6_error_then_clean``, ``fr6_valley_commit``,
+       ``fr6_clear_needs_enable`` and ``fr6_trip_latency``.

@@ -210,69 +210,286 @@ package bya_foc_ref_pkg;
   } tb_step_t;
 
   // ==========================================================================
+  // Per-axis step configuration (the shadow)
+  // ==========================================================================
+  typedef struct {
+    bit [31:0] ref_word;
+    bit [31:0] ff_word;
+    bit [31:0] gain_d_word;
+    bit [31:0] gain_q_word;
+    bit [31:0] shift_word;
+    bit [31:0] limit_word;
+    bit [31:0] oc_limit_word;
+    bit [31:0] angle_cfg_word;
+    bit [31:0] cal_word[TB_PHASES];
+    int        sample_window;
+    bit [31:0] duty_word;
+    int        sum_limit;
+    int        bad_limit;
+  } tb_axis_config_t;
+
+  typedef struct {
+    tb_step_t step;
+    bit       sum_bad;
+    int       psum;
+    longint   integ_d;
+    longint   integ_q;
+  } tb_step_result_t;
+
+  // ==========================================================================
+  // Fixed-point helpers
+  // ==========================================================================
+  // Wraps a value to a width-bit two's complement number.
+  function automatic longint wrap_signed(longint value, int width);
+    longint span = longint'(1) << width;
+    longint low  = value & (span - 1);
+    return (low >= (span >> 1)) ? low - span : low;
+  endfunction
+
+  function automatic longint saturate(longint value, int width);
+    longint high = (longint'(1) << (width - 1)) - 1;
+    longint low  = -(longint'(1) << (width - 1));
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic longint field_unsigned(bit [31:0] word, int lsb, int width);
+    return longint'((word >> lsb) & ((32'd1 << width) - 1));
+  endfunction
+
+  function automatic longint field_signed(bit [31:0] word, int lsb, int width);
+    return wrap_signed(field_unsigned(word, lsb, width), width);
+  endfunction
+
+  function automatic int angle_wrap(longint value);
+    return int'(value & 64'hFFFF);
+  endfunction
+
+  // ==========================================================================
+  // Calibration
+  // ==========================================================================
+  function automatic int calibrate(int value, bit [31:0] cal_word);
+    longint difference = longint'(value) - field_signed(cal_word, 0, 16);
+    longint product    = difference * field_unsigned(cal_word, 16, 16);
+    return int'(saturate(product >>> 14, 16));
+  endfunction
+
+  // ==========================================================================
+  // CORDIC
+  // ==========================================================================
+  localparam int CORDIC_W = 20;
+  localparam int CORDIC_IN_W = 18;
+
+  typedef struct {
+    longint x;
+    longint y;
+    int     angle;
+  } tb_cordic_t;
+
+  function automatic tb_cordic_t cordic_gain(longint x, longint y, longint z);
+    tb_cordic_t result;
+    result.x     = wrap_signed((x * CORDIC_GAIN) >>> 18, CORDIC_IN_W);
+    result.y     = wrap_signed((y * CORDIC_GAIN) >>> 18, CORDIC_IN_W);
+    result.angle = int'((z & ((longint'(1) << CORDIC_W) - 1)) >> 4);
+    return result;
+  endfunction
+
+  function automatic tb_cordic_t cordic_rotate(longint x_in, longint y_in, int angle);
+    longint x = wrap_signed(x_in <<< 2, CORDIC_W);
+    longint y = wrap_signed(y_in <<< 2, CORDIC_W);
+    longint z;
+    longint x_next, y_next, swap;
+    int     quadrant = ((angle + 'h2000) & 'hFFFF) >> 14;
+    longint residual = wrap_signed(longint'(angle) - (longint'(quadrant) << 14), 16);
+    tb_cordic_t result;
+
+    // quadrant pre-rotation
+    case (quadrant)
+      1: begin
+        swap = x;
+        x    = wrap_signed(-y, CORDIC_W);
+        y    = swap;
+      end
+      2: begin
+        x = wrap_signed(-x, CORDIC_W);
+        y = wrap_signed(-y, CORDIC_W);
+      end
+      3: begin
+        swap = x;
+        x    = y;
+        y    = wrap_signed(-swap, CORDIC_W);
+      end
+      default: ;
+    endcase
+    z = wrap_signed(residual <<< 4, CORDIC_W);
+
+    // micro-rotations
+    for (int i = 0; i < CORDIC_ITER; i++) begin
+      if (z >= 0) begin
+        x_next = x - (y >>> i);
+        y_next = y + (x >>> i);
+        z      = z - TB_ATAN[i];
+      end else begin
+        x_next = x + (y >>> i);
+        y_next = y - (x >>> i);
+        z      = z + TB_ATAN[i];
+      end
+      x = wrap_signed(x_next, CORDIC_W);
+      y = wrap_signed(y_next, CORDIC_W);
+      z = wrap_signed(z, CORDIC_W);
+    end
+
+    result       = cordic_gain(x, y, z);
+    result.angle = 0;
+    return result;
+  endfunction
+
+  function automatic tb_cordic_t cordic_vector(longint x_in, longint y_in);
+    longint x = wrap_signed(x_in <<< 2, CORDIC_W);
+    longint y = wrap_signed(y_in <<< 2, CORDIC_W);
+    longint z = 0;
+    longint x_next, y_next;
+
+    // half-turn pre-rotation
+    if (x < 0) begin
+      x = wrap_signed(-x, CORDIC_W);
+      y = wrap_signed(-y, CORDIC_W);
+      z = wrap_signed(longint'(1) << 19, CORDIC_W);
+    end
+
+    // micro-rotations
+    for (int i = 0; i < CORDIC_ITER; i++) begin
+      if (y < 0) begin
+        x_next = x - (y >>> i);
+        y_next = y + (x >>> i);
+        z      = z - TB_ATAN[i];
+      end else begin
+        x_next = x + (y >>> i);
+        y_next = y - (x >>> i);
+        z      = z + TB_ATAN[i];
+      end
+      x = wrap_signed(x_next, CORDIC_W);
+      y = wrap_signed(y_next, CORDIC_W);
+      z = wrap_signed(z, CORDIC_W);
+    end
+
+    return cordic_gain(x, y, z);
+  endfunction
+
+  // ==========================================================================
+  // PI controller of one frame axis
+  // ==========================================================================
+  function automatic void pi_axis(input longint error, input longint kp, input longint ki,
+                                  input int kp_shift, input int ki_shift, input longint ilimit,
+                                  input longint feed_forward, input longint integ,
+                                  output longint integ_new, output int voltage);
+    longint proportional = (kp * error) >>> kp_shift;
+    longint increment    = (ki * error) >>> ki_shift;
+    longint bound        = ilimit <<< 16;
+    integ_new = clamp(integ + increment, -bound, bound);
+    voltage   = int'(saturate(proportional + (integ_new >>> 16) + feed_forward, 16));
+  endfunction
+
+  // ==========================================================================
+  // One step, from the three calibrated currents to the compares
+  // ==========================================================================
+  function automatic tb_step_result_t compute_step(tb_axis_config_t cfg, int ia, int ib, int ic,
+                                                   int step_angle, int delta, longint integ_d,
+                                                   longint integ_q, int period);
+    tb_step_result_t result;
+    tb_step_t        step;
+    longint s_alpha, s_beta, i_alpha, i_beta;
+    longint advance, rotation;
+    longint v[3];
+    longint w, h, v_max, v_min, zero_sequence, duty;
+    longint duty_min, duty_max;
+    tb_cordic_t park, polar, inverse;
+
+    step            = '{default: 0};
+    step.ia         = ia;
+    step.ib         = ib;
+    step.ic         = ic;
+    step.step_angle = step_angle;
+    step.delta      = delta;
+    step.period     = period;
+    duty_min        = field_unsigned(cfg.duty_word, 0, 16);
+    duty_max        = field_unsigned(cfg.duty_word, 16, 16);
+    step.duty_min   = int'(duty_min);
+    step.duty_max   = int'(duty_max);
+    step.vmax       = int'(field_unsigned(cfg.limit_word, 16, 15));
+
+    // Clarke and phase sum
+    s_alpha        = 2 * longint'(ia) - ib - ic;
+    s_beta         = longint'(ib) - ic;
+    result.psum    = ia + ib + ic;
+    i_alpha        = (s_alpha * CLARKE_ALPHA) >>> 16;
+    i_beta         = (s_beta * CLARKE_BETA) >>> 16;
+    result.sum_bad = (result.psum > cfg.sum_limit) || (result.psum < -cfg.sum_limit);
+
+    // Park
+    park    = cordic_rotate(i_alpha, i_beta, angle_wrap(-longint'(step_angle)));
+    step.id = int'(saturate(park.x, 16));
+    step.iq = int'(saturate(park.y, 16));
+
+    // PI
+    pi_axis(field_signed(cfg.ref_word, 0, 16) - step.id, field_unsigned(cfg.gain_d_word, 0, 16),
+            field_unsigned(cfg.gain_d_word, 16, 16), int'(field_unsigned(cfg.shift_word, 0, 5)),
+            int'(field_unsigned(cfg.shift_word, 8, 5)), field_unsigned(cfg.limit_word, 0, 15),
+            field_signed(cfg.ff_word, 0, 16), integ_d, result.integ_d, step.ud);
+    pi_axis(field_signed(cfg.ref_word, 16, 16) - step.iq, field_unsigned(cfg.gain_q_word, 0, 16),
+            field_unsigned(cfg.gain_q_word, 16, 16), int'(field_unsigned(cfg.shift_word, 16, 5)),
+            int'(field_unsigned(cfg.shift_word, 24, 5)), field_unsigned(cfg.limit_word, 0, 15),
+            field_signed(cfg.ff_word, 16, 16), integ_q, result.integ_q, step.uq);
+
+    // vector limit
+    polar        = cordic_vector(step.ud, step.uq);
+    step.m_raw   = int'(polar.x);
+    step.phi     = polar.angle;
+    step.limited = step.m_raw > step.vmax;
+    step.m       = step.limited ? step.vmax : step.m_raw;
+
+    // angle advance
+    advance        = (longint'(delta) * field_unsigned(cfg.angle_cfg_word, 16, 10)) >>> 8;
+    step.out_angle = angle_wrap(longint'(step_angle) + advance);
+    rotation       = angle_wrap(longint'(step.out_angle) + step.phi);
+
+    // inverse Park
+    inverse      = cordic_rotate(step.m, 0, int'(rotation));
+    step.v_alpha = int'(saturate(inverse.x, 16));
+    step.v_beta  = int'(saturate(inverse.y, 16));
+
+    // modulator
+    w     = (longint'(step.v_beta) * MOD_SQRT3) >>> 16;
+    h     = longint'(step.v_alpha) >>> 1;
+    v[0]  = step.v_alpha;
+    v[1]  = w - h;
+    v[2]  = -w - h;
+    v_max = v[0];
+    v_min = v[0];
+    for (int p = 1; p < TB_PHASES; p++) begin
+      if (v[p] > v_max) v_max = v[p];
+      if (v[p] < v_min) v_min = v[p];
+    end
+    zero_sequence = (v_max + v_min) >>> 1;
+    for (int p = 0; p < TB_PHASES; p++) begin
+      duty            = clamp(DUTY_HALF + v[p] - zero_sequence, duty_min, duty_max);
+      step.compare[p] = int'((duty * period) >>> 15);
+    end
+
+    result.step = step;
+    return result;
+  endfunction
+
+  // ==========================================================================
   // Model
   // ==========================================================================
-  class bya_foc_ref_model;
-    int unsigned axes;
-    tb_step_t    steps[$];
-    longint      cycle;
-
-    function new(int unsigned axes);
-      this.axes = axes;
-      reset();
-    endfunction
-
-    function void reset();
-      cycle = 0;
-      steps.delete();
-    endfunction
-
-    function tb_out_t eval(tb_in_t in);
-      tb_out_t out;
-      out.adc_trigger = 1'b0;
-      for (int a = 0; a < AXES_MAX; a++) begin
-        out.gate[a]      = '0;
-        out.tripped[a]   = 1'b0;
-        out.step_done[a] = 1'b0;
-      end
-      out.irq     = 1'b0;
-      out.pready  = 1'b1;
-      out.pslverr = 1'b0;
-      out.prdata  = '0;
-      return out;
-    endfunction
-
-    function void clock(tb_in_t in);
-      cycle++;
-    endfunction
-
-    function bit running(int axis);
-      return 1'b0;
-    endfunction
-
-    function bit tripped(int axis);
-      return 1'b0;
-    endfunction
-
-    function bit started(int axis);
-      return 1'b0;
-    endfunction
-
-    function int bad_run(int axis);
-      return 0;
-    endfunction
-
-    function bit [6:0] trip_cause(int axis);
-      return '0;
-    endfunction
-
-    function bit [31:0] read_reg(bit [11:0] addr);
-      return '0;
-    endfunction
-
-    function int timebase();
-      return 0;
-    endfunction
-  endclass
+`include "bya_foc_ref_model.svh"
 
 endpackage

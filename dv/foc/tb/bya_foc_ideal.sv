@@ -2,6 +2,8 @@
 // bya_foc_ideal.sv : double-precision step and its tolerance check
 // ============================================================================
 
+`timescale 1ns / 1ps
+
 package bya_foc_ideal_pkg;
   import bya_foc_ref_pkg::tb_step_t;
 

@@ -119,8 +119,8 @@ class bya_foc_ref_model;
   tb_capture_t capture[$];
   tb_flight_t  flight[$];
 
-  function new(int unsigned axes);
-    this.axes = axes;
+  function new(int unsigned axis_total);
+    axes = axis_total;
     reset();
   endfunction
 
@@ -156,7 +156,7 @@ class bya_foc_ref_model;
       axis_started[a]     = 1'b0;
       axis_bad_run[a]     = 0;
       axis_cause[a]       = '0;
-      axis_config[a]      = reset_config(a);
+      axis_config[a]      = reset_config();
       shadow[a]           = zero_config();
       id_iq_word[a]       = '0;
       ud_uq_word[a]       = '0;
@@ -206,7 +206,7 @@ class bya_foc_ref_model;
     return settings;
   endfunction
 
-  function tb_axis_config_t reset_config(int axis);
+  function tb_axis_config_t reset_config();
     tb_axis_config_t settings = zero_config();
     settings.limit_word    = TB_LIMIT_RESET;
     settings.oc_limit_word = TB_OC_LIMIT_RESET;

@@ -2,6 +2,8 @@
 // bya_foc_ref_pkg.sv : reference model of the current-loop controller
 // ============================================================================
 
+`timescale 1ns / 1ps
+
 package bya_foc_ref_pkg;
 
   // ==========================================================================

@@ -422,6 +422,169 @@ module bya_foc_ref_selftest;
   endfunction
 
   // ==========================================================================
+  // Integrators, UPDATE_LOCK and a limited step
+  // ==========================================================================
+  // Axis 2 with the currents of the known steps and integral gains. Step 2
+  // runs under UPDATE_LOCK, step 3 is limited by VMAX 1000 and keeps the
+  // integrators, so step 4 repeats its voltages unlimited.
+  function automatic void test_integrators();
+    int      ud[4] = '{1025, 1025, 3026, 3026};
+    int      uq[4] = '{3045, 3092, 3139, 3139};
+    int      compare_a[4] = '{417, 416, 474, 387};
+    int      compare_b[4] = '{582, 583, 525, 612};
+    int      compare_c[4] = '{532, 533, 490, 456};
+    bit      limited[4] = '{0, 0, 1, 0};
+    longint  trigger, commit_cycle;
+    start_model(AXES);
+    write_ok(TB_REG_TRIGGER_COUNT, PERIOD_STEP);
+    write_ok(TB_REG_SAMPLE_WINDOW, 400);
+    write_ok(TB_REG_PERIOD, PERIOD_STEP);
+    write_ok(axis_reg(2, TB_REG_REF), {16'd2000, 16'd0});
+    write_ok(axis_reg(2, TB_REG_FF), {16'd0, 16'd1000});
+    write_ok(axis_reg(2, TB_REG_GAIN_D), {16'd16384, 16'd16384});
+    write_ok(axis_reg(2, TB_REG_GAIN_Q), {16'd16384, 16'd16384});
+    write_ok(axis_reg(2, TB_REG_SHIFT), 32'h040E_040E);
+    write_ok(axis_reg(2, TB_REG_ANGLE_CFG), 32'h0000_0100);
+    write_ok(axis_reg(2, TB_REG_CTRL), (1 << TB_CTRL_ENABLE) | (1 << TB_CTRL_UPDATE_LOCK));
+    in.angle_value[2] = 16'h4000;
+    feed_value[6]     = 1000;
+    feed_value[7]     = -500;
+    feed_value[8]     = -500;
+    feed_on[2]        = 1'b1;
+    trigger = next_trigger();
+
+    for (int k = 0; k < 4; k++) begin
+      commit_cycle = trigger + 8 + COMMIT_OFFSET;
+      if (k == 3) begin
+        // a W1C write in the cycle that sets the bit leaves it set
+        run_to(commit_cycle);
+        check(model.read_reg(TB_REG_IRQ_STATUS)[TB_IRQ_STEP_DONE], "STEP_DONE still set from step 3");
+        write_ok(TB_REG_IRQ_STATUS, 1 << TB_IRQ_STEP_DONE);
+        check(model.read_reg(TB_REG_IRQ_STATUS)[TB_IRQ_STEP_DONE], "STEP_DONE set over a W1C in the commit cycle");
+        write_ok(TB_REG_IRQ_STATUS, 1 << TB_IRQ_STEP_DONE);
+        check(!model.read_reg(TB_REG_IRQ_STATUS)[TB_IRQ_STEP_DONE], "STEP_DONE cleared by W1C");
+      end
+      run_to(commit_cycle + 1);
+      check_value(model.read_reg(axis_reg(2, TB_REG_UD_UQ)), {uq[k][15:0], ud[k][15:0]}, $sformatf("UD_UQ of step %0d", k + 1));
+      check_value(model.read_reg(axis_reg(2, TB_REG_COMPARE_AB)), {compare_b[k][15:0], compare_a[k][15:0]},
+                  $sformatf("COMPARE_AB of step %0d", k + 1));
+      check_value(model.read_reg(axis_reg(2, TB_REG_COMPARE_C)), compare_c[k], $sformatf("COMPARE_C of step %0d", k + 1));
+      check_value(model.read_reg(axis_reg(2, TB_REG_STEP_ANGLE)), (limited[k] << TB_STEP_LIMITED) | 16640,
+                  $sformatf("STEP_ANGLE of step %0d", k + 1));
+      check_value(model.read_reg(TB_REG_IRQ_STATUS)[TB_IRQ_LIMITED], k >= 2, $sformatf("IRQ_STATUS.LIMITED after step %0d", k + 1));
+      case (k)
+        0: write_ok(axis_reg(2, TB_REG_FF), {16'd0, 16'd3000});
+        1: begin
+          write_ok(axis_reg(2, TB_REG_CTRL), 1 << TB_CTRL_ENABLE);
+          write_ok(axis_reg(2, TB_REG_LIMIT), {1'b0, 15'd1000, 1'b0, 15'd32767});
+        end
+        2: write_ok(axis_reg(2, TB_REG_LIMIT), TB_LIMIT_RESET);
+        default: ;
+      endcase
+      trigger += 2 * PERIOD_STEP;
+    end
+    check_value(model.read_reg(axis_reg(2, TB_REG_STEP_COUNT)), 4, "STEP_COUNT after four steps");
+  endfunction
+
+  // ==========================================================================
+  // Stale steps
+  // ==========================================================================
+  function automatic void test_stale();
+    longint  trigger, issue_cycle;
+    tb_out_t out;
+    bit [31:0] rdata;
+    start_model(AXES);
+    write_ok(TB_REG_TRIGGER_COUNT, PERIOD_STEP);
+    write_ok(TB_REG_SAMPLE_WINDOW, 400);
+    write_ok(TB_REG_PERIOD, PERIOD_STEP);
+    write_ok(axis_reg(0, TB_REG_CTRL), 1 << TB_CTRL_ENABLE);
+    feed_on[0] = 1'b1;
+
+    // disabled and enabled again while in flight: dropped
+    trigger     = next_trigger();
+    issue_cycle = trigger + 8;
+    run_to(issue_cycle + 12);
+    write_ok(axis_reg(0, TB_REG_CTRL), 0);
+    run(9);
+    write_ok(axis_reg(0, TB_REG_CTRL), 1 << TB_CTRL_ENABLE);
+    out = outputs_at(issue_cycle + STEP_LATENCY);
+    check(!out.step_done[0], "no step_done for a stale step");
+    check_value(model.read_reg(axis_reg(0, TB_REG_STEP_COUNT)), 0, "STEP_COUNT after a stale step");
+    check_value(model.steps.size(), 0, "stale step not recorded");
+
+    // disabled in the commit cycle: still committed
+    trigger     = next_trigger();
+    issue_cycle = trigger + 8;
+    check(model.running(0), "axis 0 started again");
+    run_to(issue_cycle + COMMIT_OFFSET);
+    write_ok(axis_reg(0, TB_REG_CTRL), 0);
+    out = model.eval(in);
+    check(out.step_done[0], "step_done after a disable in the commit cycle");
+    check_value(model.read_reg(axis_reg(0, TB_REG_STEP_COUNT)), 1, "STEP_COUNT after a disable in the commit cycle");
+
+    // a stale step holds the PERIOD lock up to its commit cycle
+    write_ok(axis_reg(0, TB_REG_CTRL), 1 << TB_CTRL_ENABLE);
+    trigger     = next_trigger();
+    issue_cycle = trigger + 8;
+    run_to(issue_cycle + 12);
+    write_ok(axis_reg(0, TB_REG_CTRL), 0);
+    run_to(issue_cycle + COMMIT_OFFSET);
+    check(status(0)[TB_STATUS_IN_FLIGHT], "stale step in flight in its commit cycle");
+    check(access(1'b1, TB_REG_PERIOD, PERIOD_STEP, rdata), "PERIOD refused in the commit cycle of a stale step");
+    check(!status(0)[TB_STATUS_IN_FLIGHT], "stale step gone after its commit cycle");
+    check(!access(1'b1, TB_REG_PERIOD, PERIOD_STEP, rdata), "PERIOD accepted after the stale step");
+    check_value(model.read_reg(axis_reg(0, TB_REG_STEP_COUNT)), 1, "STEP_COUNT after the second stale step");
+  endfunction
+
+  // ==========================================================================
+  // Error-flagged samples
+  // ==========================================================================
+  // An error flag clears its phase's record, so the set completes only with
+  // a later clean sample of that phase.
+  function automatic void expect_issue(longint issue_cycle, string name);
+    run_to(issue_cycle);
+    check(!status(0)[TB_STATUS_IN_FLIGHT], {name, ": not issued early"});
+    run_to(issue_cycle + 1);
+    check(status(0)[TB_STATUS_IN_FLIGHT], {name, ": issued"});
+  endfunction
+
+  function automatic void test_sample_error();
+    longint trigger;
+    start_model(AXES);
+    write_ok(TB_REG_TRIGGER_COUNT, PERIOD_STEP);
+    write_ok(TB_REG_SAMPLE_WINDOW, 400);
+    write_ok(TB_REG_PERIOD, PERIOD_STEP);
+    write_ok(axis_reg(0, TB_REG_CTRL), 1 << TB_CTRL_ENABLE);
+
+    // error before the clean samples of the other phases
+    trigger = next_trigger();
+    schedule(trigger + 1, 2, 7, 1'b1);
+    schedule(trigger + 2, 0, 5);
+    schedule(trigger + 3, 1, 6);
+    schedule(trigger + 20, 2, 7);
+    run_to(trigger + 1 + CAPTURE_LATENCY);
+    check_value(model.read_reg(TB_REG_SAMPLE_STATUS), 0, "SAMPLE_STATUS before the error record");
+    run_to(trigger + 2 + CAPTURE_LATENCY);
+    check_value(model.read_reg(TB_REG_SAMPLE_STATUS), 1 << TB_SAMPLE_ERROR, "SAMPLE_STATUS.ERROR");
+    expect_issue(trigger + 25, "set completed by a clean sample after an error");
+    write_ok(TB_REG_SAMPLE_STATUS, 1 << TB_SAMPLE_ERROR);
+    check_value(model.read_reg(TB_REG_SAMPLE_STATUS), 0, "SAMPLE_STATUS after W1C");
+
+    // error after a clean sample of the same phase
+    trigger = next_trigger();
+    schedule(trigger + 1, 0, 5);
+    schedule(trigger + 2, 0, 5, 1'b1);
+    schedule(trigger + 3, 1, 6);
+    schedule(trigger + 4, 2, 7);
+    schedule(trigger + 30, 0, 5);
+    expect_issue(trigger + 35, "record cleared by a later error");
+    check_value(model.steps.size(), 1, "steps before the second commit");
+    run_to(trigger + 35 + STEP_LATENCY);
+    check_value(model.steps.size(), 2, "steps after the second commit");
+    check_value(model.steps[1].ia, 5, "phase a of the completed set");
+  endfunction
+
+  // ==========================================================================
   // Dead time
   // ==========================================================================
   // With DUTY_MIN = DUTY_MAX = 384 and PERIOD 256 every compare is 3, so
@@ -575,6 +738,7 @@ module bya_foc_ref_selftest;
     write_ok(axis_reg(0, TB_REG_OC_LIMIT), 1000);
     restart(0);
     schedule(model.cycle, 1, -1000);
+    schedule(model.cycle + 1, 2, 1000);
     run(10);
     check(!model.tripped(0), "no trip at the overcurrent limit");
     cause_cycle = model.cycle;
@@ -692,6 +856,10 @@ module bya_foc_ref_selftest;
     test_pslverr();
     test_known_steps();
     check_model_steps();
+    test_integrators();
+    check_model_steps();
+    test_stale();
+    test_sample_error();
     test_dead_time();
     check_model_steps();
     test_trips();

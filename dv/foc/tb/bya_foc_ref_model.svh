@@ -473,20 +473,22 @@ class bya_foc_ref_model;
       tripped_now[a] = axis_tripped[a];
       enable_now[a]  = axis_enable[a];
       started_now[a] = axis_started[a];
-      pending_now[a] = pending[a];
+      pending_now[a]     = pending[a];
       overcurrent_now[a] = overcurrent_q[a];
-      step_count_now[a] = step_count[a];
-      commit_now[a]  = 1'b0;
-      stop[a]        = 1'b0;
-      causes[a]      = '0;
-      bad_causes[a]  = '0;
-      bad_steps[a]   = 0;
-      soft_trip[a]   = 1'b0;
-      trip_clear[a]  = 1'b0;
+      step_count_now[a]  = step_count[a];
+      commit_now[a]      = 1'b0;
+      stop[a]            = 1'b0;
+      causes[a]          = '0;
+      bad_causes[a]      = '0;
+      bad_steps[a]       = 0;
+      soft_trip[a]       = 1'b0;
+      trip_clear[a]      = 1'b0;
     end
 
     // gates from this cycle's compares and enables
-    for (int a = 0; a < AXES_MAX; a++) gate_next[a] = next_gates(a, running_now[a] && started_now[a] && !tripped_now[a]);
+    for (int a = 0; a < AXES_MAX; a++) begin
+      gate_next[a] = next_gates(a, running_now[a] && started_now[a] && !tripped_now[a]);
+    end
 
     // port sample
     classify_sample(in.sample, running_now);
@@ -576,6 +578,8 @@ class bya_foc_ref_model;
     end
 
     // other trip causes
+    // The overcurrent flag trips the axis even when the axis stopped after
+    // the sample was presented.
     for (int a = 0; a < axes; a++) begin
       if (in.system_trip) causes[a][TB_CAUSE_SYSTEM] = 1'b1;
       if (!fault_sync[a][1]) causes[a][TB_CAUSE_DRIVER_FAULT] = 1'b1;
@@ -584,6 +588,8 @@ class bya_foc_ref_model;
     end
 
     // triggers and starts
+    // A trip set in the trigger cycle blocks the start. A write clearing
+    // ENABLE in that cycle does not, and the stop below then wins over it.
     if (trigger) begin
       for (int a = 0; a < axes; a++) begin
         bit start = enable_now[a] && !tripped_now[a] && !running_now[a] && causes[a] == 0;
@@ -594,7 +600,7 @@ class bya_foc_ref_model;
     // trips, clears and the fault record
     apply_trips(causes, tripped_now, trip_clear, step_count_now, stop, irq_set);
 
-    // stops
+    // stops, applied last so that they win over a valley load or a commit
     for (int a = 0; a < axes; a++) if (stop[a]) stop_axis(a);
 
     // interrupt status, set wins over a clear
@@ -769,16 +775,17 @@ class bya_foc_ref_model;
 
     // angle capture
     window_count[axis]++;
-    window[axis]            = '{default: 0};
-    window[axis].open       = 1'b1;
-    window[axis].id         = window_count[axis];
+    window[axis]               = '{default: 0};
+    window[axis].open          = 1'b1;
+    window[axis].id            = window_count[axis];
     window[axis].trigger_cycle = cycle;
-    window[axis].width      = shadow[axis].sample_window;
-    window[axis].angle_bad  = flag;
-    window[axis].step_angle = angle_wrap(longint'(raw) + field_unsigned(shadow[axis].angle_cfg_word, 0, 16));
-    window[axis].delta      = previous_valid[axis] ? int'(wrap_signed(longint'(raw) - previous_angle[axis], 16)) : 0;
-    previous_valid[axis]    = !flag;
-    previous_angle[axis]    = raw;
+    window[axis].width         = shadow[axis].sample_window;
+    window[axis].angle_bad     = flag;
+    window[axis].step_angle    = angle_wrap(longint'(raw) + field_unsigned(shadow[axis].angle_cfg_word, 0, 16));
+    window[axis].delta         = previous_valid[axis] ?
+                                 int'(wrap_signed(longint'(raw) - previous_angle[axis], 16)) : 0;
+    previous_valid[axis]       = !flag;
+    previous_angle[axis]       = raw;
 
     for (int p = 0; p < TB_PHASES; p++) record_valid[axis][p] = 1'b0;
   endfunction
@@ -841,8 +848,10 @@ class bya_foc_ref_model;
   // Trips and the fault record
   // ==========================================================================
   // A trip event is a rise of TRIPPED or a re-trip at a clear. Only events
-  // set IRQ_STATUS.TRIP and fill an empty fault record; further causes of a
-  // tripped axis only add to TRIP_CAUSE.
+  // set IRQ_STATUS.TRIP and fill an empty fault record, and further causes
+  // of a tripped axis only add to TRIP_CAUSE. Every cause present at a clear
+  // re-trips, the overcurrent flag included. A trip wins over a write that
+  // sets ENABLE in the same cycle.
   function void apply_trips(bit [6:0] causes[AXES_MAX], bit tripped_now[AXES_MAX], bit trip_clear[AXES_MAX],
                             bit [31:0] step_count_now[AXES_MAX], inout bit stop[AXES_MAX],
                             inout bit [4:0] irq_set);

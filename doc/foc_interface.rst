@@ -180,8 +180,9 @@ An axis is enabled by CTRL.ENABLE. It starts at the first trigger cycle T in
 which it is enabled, not tripped and not running, and it is RUNNING from
 T + 1. At the start trigger both integrators are cleared, the previous angle
 is made invalid, the consecutive bad-step count is cleared, and the
-configuration shadow is loaded whatever UPDATE_LOCK holds. A start trigger
-in which the axis also trips does not start it.
+configuration shadow is loaded whatever UPDATE_LOCK holds. A trigger in
+which the axis also trips, or in which a write clears ENABLE, does not start
+it, and BAD_RUN and the shadow keep their values.
 
 The axis stops at the end of a cycle in which it trips or in which a write
 clears ENABLE. A write of ENABLE = 0 in cycle t therefore gives RUNNING = 0
@@ -230,13 +231,14 @@ A sample is classified in the cycle t in which it is presented at the port:
   itself included.
 
 Every sample of a running axis, window or stray, clean or error-flagged, is
-calibrated with its channel's shadow values as
+calibrated with its channel's shadow values as they are in cycle t, as
 
    d = value - OFFSET (17 bits), p = d x GAIN (33 bits), cal = sat16(p >>> 14),
 
 with GAIN unsigned, so a GAIN of 16,384 is a gain of one. A calibrated value
 above OC_LIMIT or below -OC_LIMIT trips the axis with cause OVERCURRENT. The
-flag is registered at the end of t + 4 and the axis is tripped from t + 6.
+flag is registered at the end of t + 4 and the axis is tripped from t + 6,
+also when it stopped after the sample was presented.
 
 A window sample is recorded at the end of cycle t + 4. A clean one sets its
 phase's value and recorded flag, the latest one winning. An error-flagged one
@@ -244,7 +246,8 @@ clears its phase's recorded flag and sets SAMPLE_STATUS.ERROR, so a later
 clean sample of that phase in the same window still completes the set. A
 record write is dropped if the axis issued in cycle t + 4 or earlier or has
 stopped. A stray sample sets SAMPLE_STATUS.STRAY and IRQ_STATUS.STRAY at the
-end of t + 4.
+end of t + 4. Every error-flagged window sample sets SAMPLE_STATUS.ERROR,
+also when its record write is dropped.
 
 5.4 Issue
 ---------
@@ -253,8 +256,10 @@ An axis is ready in cycle x when its three phases are recorded, its
 trigger's angle was clean, it has not issued in this window, its window has
 not timed out, it has no step in flight and it is running. In every cycle
 the lowest ready axis issues and takes the record contents of that cycle.
-Other ready axes stay ready. An axis whose third phase is presented alone in
-cycle t is ready, and issues, in t + 5.
+Other ready axes stay ready. An axis whose third phase is presented in
+cycle t is ready, and issues, in t + 5. Because at most one sample arrives
+per cycle, at most one set becomes ready per cycle, so an issue never waits
+for a lower axis and every step issues in the cycle its set becomes ready.
 
 5.5 Bad steps
 -------------
@@ -516,9 +521,10 @@ cycles after the write.
 --------------
 
 A write of TRIP_CTRL.TRIP_CLEAR for an axis in cycle t clears TRIPPED and
-TRIP_CAUSE at the end of t, unless a cause is present in t: the system trip
-high, the synchronized driver fault active, or a SOFT_TRIP of the same axis
-in the same write. The axis then trips again at once. TRIPPED stays set,
+TRIP_CAUSE at the end of t, unless a cause of section 7.1 is present in t,
+for example the system trip high, the synchronized driver fault active, an
+overcurrent flag, or a SOFT_TRIP of the same axis in the same write. The
+axis then trips again at once. TRIPPED stays set,
 TRIP_CAUSE takes exactly the causes present in t, IRQ_STATUS.TRIP is set,
 and the fault record takes the trip if it is empty. After a clear the axis
 runs again only once ENABLE is written to one.
@@ -526,7 +532,8 @@ runs again only once ENABLE is written to one.
 7.3 Fault record
 ----------------
 
-FAULT_RECORD holds the first trip since it was last cleared: the axis, the
+FAULT_RECORD holds the first trip since it was last cleared, a trip being
+a rise of TRIPPED or a trip again at a clear. It holds the axis, the
 axis's cause bits of the trip cycle, and in FAULT_STEP the axis's
 STEP_COUNT as it is in the trip cycle. When several axes trip in one cycle
 the record takes the lowest axis. A write of 0x8000_0000 to FAULT_RECORD
@@ -651,7 +658,7 @@ of the design, which follow from sections 4 to 7.
    Figure                                             Target            Design
    ================================================== ================= ===========================
    Ready set to compare shadow, one axis              100 cycles        79 (issue to step done)
-   All AXES axes ready in one cycle                   100 + AXES - 1    79 + AXES - 1
+   All AXES axes ready together                       100 + AXES - 1    79 (section 5.4)
    Gates off after the system or software trip        3 cycles          2
    Gates off after a gate-driver fault                4 cycles          4
    Gates off after an overcurrent sample at the port  8 cycles          7
@@ -684,12 +691,17 @@ register, axis or cycle.
    Configuration write in the trigger cycle         Takes effect at the next trigger
    Configuration write with UPDATE_LOCK set         Held until a trigger without the lock, or the next start
    Commit in a valley cycle                         Loaded at the next valley
-   Trip or disable before or in the commit cycle    The step is dropped
-   Trip or disable in the cycle after the commit    The step commits; the gates are off because the axis is
-   cycle                                            not running
+   RUNNING = 0 in any cycle from the issue to the   The step is dropped
+   commit cycle (a trip or disable before the
+   commit cycle)
+   Trip or disable in the commit cycle, so RUNNING  The step commits; the gates are off because the axis is
+   = 0 from the cycle after it                      not running
    Trip clear while a cause persists                The axis trips again at once with the present causes
    Disable, then enable, while a step is in flight  The step is dropped; the axis restarts at the first
                                                     trigger after the enable, with cleared integrators
+   Start trigger and a write clearing ENABLE        No start (section 5.1)
+   Valley or commit in the cycle in which the axis  The stop wins: STARTED stays clear, and the next run
+   stops                                            waits for a committed step of its own
    Several axes trip in one cycle                   Each has its own causes; the fault record takes the
                                                     lowest axis
    SOFT_TRIP and TRIP_CLEAR of one axis in a write  The trip wins (section 7.2)

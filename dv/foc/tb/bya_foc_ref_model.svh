@@ -588,11 +588,12 @@ class bya_foc_ref_model;
     end
 
     // triggers and starts
-    // A trip set in the trigger cycle blocks the start. A write clearing
-    // ENABLE in that cycle does not, and the stop below then wins over it.
+    // A trip set in the trigger cycle or a write clearing ENABLE in it
+    // blocks the start, so BAD_RUN and the shadow keep their values.
     if (trigger) begin
       for (int a = 0; a < axes; a++) begin
-        bit start = enable_now[a] && !tripped_now[a] && !running_now[a] && causes[a] == 0;
+        bit start = enable_now[a] && !tripped_now[a] && !running_now[a] && causes[a] == 0 &&
+                    !stop[a];
         if (running_now[a] || start) trigger_axis(a, start, in);
       end
     end

@@ -1,0 +1,1 @@
+dv/foc/unit/pwm/bya_foc_pwm_tb.sv

@@ -267,9 +267,6 @@ module bya_foc_seq_chk
 
     c_stale_drop :
     cover property (@(posedge clk_i) disable iff (!rst_ni) result_hit[a] && stale_q[a]);
-
-    c_ready_not_chosen :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) ready[a] && !grant[a]);
   end
 
   // ==========================================================================

@@ -36,7 +36,7 @@ module bya_foc_seq
 
   assign running = reg_seq_running_q_i;
 
-  // A trigger opens a window on every axis that runs or starts in its cycle
+  // Axes armed by a trigger
   assign arm = {AXES{pwm_seq_trigger_q_i}} & (running | reg_seq_start_d_i);
 
   // ==========================================================================
@@ -139,7 +139,7 @@ module bya_foc_seq
       end
     end
 
-    // Samples of the last window cycle reach the records WINDOW_TAIL - 1 cycles later
+    // Record tail after the window
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         tail_q[a] <= '0;
@@ -174,7 +174,7 @@ module bya_foc_seq
 
     assign timeout[a] = tail_end[a] && waiting_q[a] && !ready[a] && running[a];
 
-    // A trigger that finds an axis still waiting closes that window as incomplete
+    // Window still open at a trigger
     assign overrun[a] = arm[a] && waiting_q[a];
   end
 
@@ -252,7 +252,7 @@ module bya_foc_seq
       end
     end
 
-    // A stop anywhere in the flight marks the step, also when the axis starts again
+    // Stop during the flight
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stale_q[a] <= 1'b0;

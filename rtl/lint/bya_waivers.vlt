@@ -14,3 +14,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/bya_pkg.sv"
 
 // The voter package also carries the register map and field positions that only the header and testbench read
 lint_off -rule UNUSEDPARAM -file "*rtl/bya_voter_pkg.sv"
+
+// The controller package also carries the register map, field positions and constants that only the header and testbench read
+lint_off -rule UNUSEDPARAM -file "*rtl/bya_foc_pkg.sv"

@@ -144,9 +144,20 @@ module bya_foc_status
   end
 
   // A write that clears ENABLE in the trigger cycle also holds off the start,
-  // so no axis is left running with ENABLE low.
-  assign start = {AXES{pwm_reg_trigger_q_i}} & enable_q & ~tripped_q & ~running_q & ~trip_set &
-      ~disable_write;
+  // so no axis is left running with ENABLE low. Bad-step trips are left out
+  // of the start term to avoid a combinational loop through the sequencer.
+  // They come only from a running axis, which cannot start.
+  logic [AXES-1:0] trip_external;
+
+  always_comb begin
+    for (int unsigned a = 0; a < AXES; a++) begin
+      trip_external[a] = cause_set[a][CAUSE_OVERCURRENT] || cause_set[a][CAUSE_DRIVER_FAULT] ||
+          cause_set[a][CAUSE_SYSTEM] || cause_set[a][CAUSE_SOFTWARE];
+    end
+  end
+
+  assign start = {AXES{pwm_reg_trigger_q_i}} & enable_q & ~tripped_q & ~running_q &
+      ~trip_external & ~disable_write;
 
   // ==========================================================================
   // Axis state

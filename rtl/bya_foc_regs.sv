@@ -732,9 +732,9 @@ module bya_foc_regs
       .stat_reg_limited_q_o    (result_limited),
       .stat_reg_out_angle_q_o  (result_angle),
       .stat_reg_compare_q_o    (result_compare),
-      .stat_reg_irq_status_o   (irq_status),
-      .stat_reg_stray_o        (sample_stray),
-      .stat_reg_error_o        (sample_error),
+      .stat_reg_irq_status_q_o (irq_status),
+      .stat_reg_stray_q_o      (sample_stray),
+      .stat_reg_error_q_o      (sample_error),
       .stat_reg_system_trip_q_o(system_trip_q),
       .step_done_o             (step_done_o),
       .irq_o                   (irq_o)

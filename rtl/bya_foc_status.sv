@@ -48,9 +48,9 @@ module bya_foc_status
     output logic [AXES-1:0] stat_reg_limited_q_o,
     output bya_foc_angle_value_t [AXES-1:0] stat_reg_out_angle_q_o,
     output logic [AXES-1:0][PHASES-1:0][COUNT_W-1:0] stat_reg_compare_q_o,
-    output logic [IRQ_W-1:0] stat_reg_irq_status_o,
-    output logic stat_reg_stray_o,
-    output logic stat_reg_error_o,
+    output logic [IRQ_W-1:0] stat_reg_irq_status_q_o,
+    output logic stat_reg_stray_q_o,
+    output logic stat_reg_error_q_o,
     output logic stat_reg_system_trip_q_o,
     output logic [AXES-1:0] step_done_o,
     output logic irq_o
@@ -331,20 +331,11 @@ module bya_foc_status
   // ==========================================================================
   // Sample status
   // ==========================================================================
-  // The capture flags a stray or error-flagged sample one cycle after its
-  // status bit is due, so the flag joins the read value, the interrupt and
-  // the next state in its own cycle.
-  logic stray_view;
-  logic error_view;
-
-  assign stray_view = stray_q | cap_reg_stray_q_i;
-  assign error_view = error_q | cap_reg_error_q_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stray_q <= 1'b0;
     end else if (cap_reg_stray_q_i || reg_stat_stray_clear_d_i) begin
-      stray_q <= stray_view && !reg_stat_stray_clear_d_i;
+      stray_q <= cap_reg_stray_q_i;
     end
   end
 
@@ -352,20 +343,14 @@ module bya_foc_status
     if (!rst_ni) begin
       error_q <= 1'b0;
     end else if (cap_reg_error_q_i || reg_stat_error_clear_d_i) begin
-      error_q <= error_view && !reg_stat_error_clear_d_i;
+      error_q <= cap_reg_error_q_i;
     end
   end
 
   // ==========================================================================
   // Interrupts
   // ==========================================================================
-  logic [IRQ_W-1:0] irq_view;
   logic [IRQ_W-1:0] irq_set;
-
-  always_comb begin
-    irq_view            = irq_status_q;
-    irq_view[IRQ_STRAY] = irq_status_q[IRQ_STRAY] | cap_reg_stray_q_i;
-  end
 
   always_comb begin
     irq_set                = '0;
@@ -373,13 +358,14 @@ module bya_foc_status
     irq_set[IRQ_TRIP]      = |trip_event;
     irq_set[IRQ_BAD_STEP]  = |bad_hit;
     irq_set[IRQ_LIMITED]   = seq_reg_commit_d_i.commit & seq_reg_commit_d_i.limited;
+    irq_set[IRQ_STRAY]     = cap_reg_stray_q_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
-    end else if (reg_stat_irq_clear_d_i != '0 || cap_reg_stray_q_i || irq_set != '0) begin
-      irq_status_q <= (irq_view & ~reg_stat_irq_clear_d_i) | irq_set;
+    end else if (reg_stat_irq_clear_d_i != '0 || irq_set != '0) begin
+      irq_status_q <= (irq_status_q & ~reg_stat_irq_clear_d_i) | irq_set;
     end
   end
 
@@ -387,7 +373,7 @@ module bya_foc_status
     if (!rst_ni) begin
       irq_q <= 1'b0;
     end else begin
-      irq_q <= |(irq_view & reg_stat_irq_enable_q_i);
+      irq_q <= |(irq_status_q & reg_stat_irq_enable_q_i);
     end
   end
 
@@ -421,9 +407,9 @@ module bya_foc_status
   assign stat_reg_limited_q_o     = limited_q;
   assign stat_reg_out_angle_q_o   = out_angle_q;
   assign stat_reg_compare_q_o     = compare_q;
-  assign stat_reg_irq_status_o    = irq_view;
-  assign stat_reg_stray_o         = stray_view;
-  assign stat_reg_error_o         = error_view;
+  assign stat_reg_irq_status_q_o  = irq_status_q;
+  assign stat_reg_stray_q_o       = stray_q;
+  assign stat_reg_error_q_o       = error_q;
   assign stat_reg_system_trip_q_o = system_trip_q;
   assign step_done_o              = step_done_q;
   assign irq_o                    = irq_q;

@@ -485,7 +485,6 @@ module bya_foc_regs
   assign duty_write = block_write && block_reg == REG_DUTY[PAGE_LSB-1:WORD_LSB];
   assign sum_limit_write = block_write && block_reg == REG_SUM_LIMIT[PAGE_LSB-1:WORD_LSB];
   assign bad_limit_write = block_write && block_reg == REG_BAD_LIMIT[PAGE_LSB-1:WORD_LSB];
-  assign trip_ctrl_write = block_write && block_reg == REG_TRIP_CTRL[PAGE_LSB-1:WORD_LSB];
   assign fault_clear = block_write && block_reg == REG_FAULT_RECORD[PAGE_LSB-1:WORD_LSB];
   assign irq_status_write = block_write && block_reg == REG_IRQ_STATUS[PAGE_LSB-1:WORD_LSB];
   assign irq_enable_write = block_write && block_reg == REG_IRQ_ENABLE[PAGE_LSB-1:WORD_LSB];
@@ -497,8 +496,25 @@ module bya_foc_regs
     end
     for (int unsigned a = 0; a < AXES; a++) begin
       axis_write[a] = write && axis_hit && axis_sel == AXIS_IDX_W'(a);
-      ctrl_write[a] = axis_write[a] && axis_reg == REG_CTRL[AXIS_SLOT_LSB-1:WORD_LSB];
-      soft_trip[a]  = trip_ctrl_write && wdata[TRIP_SOFT_LSB+a];
+    end
+  end
+
+  // CTRL and TRIP_CTRL feed the start pulse, which the sequencer uses in the
+  // same cycle. Their strobes are decoded with their own legal values, apart
+  // from the shared error term, to keep that path short. They equal the
+  // strobes the shared decode would give.
+  logic full_write;
+
+  assign full_write = access && apb_pwrite_i && apb_pstrb_i == '1;
+  assign trip_ctrl_write = full_write && block_hit &&
+      block_reg == REG_TRIP_CTRL[PAGE_LSB-1:WORD_LSB] && (wdata & ~TRIP_CTRL_MASK) == '0;
+
+  always_comb begin
+    for (int unsigned a = 0; a < AXES; a++) begin
+      ctrl_write[a] = full_write && axis_hit && axis_sel == AXIS_IDX_W'(a) &&
+          axis_reg == REG_CTRL[AXIS_SLOT_LSB-1:WORD_LSB] && (wdata & ~CTRL_MASK) == '0 &&
+          !(wdata[CTRL_ENABLE] && tripped[a]);
+      soft_trip[a] = trip_ctrl_write && wdata[TRIP_SOFT_LSB+a];
       trip_clear[a] = trip_ctrl_write && wdata[TRIP_CLEAR_LSB+a];
     end
   end

@@ -33,6 +33,8 @@ module bya_foc_regs_chk
     input logic              [         AXES-1:0]                    step_done_o,
     input logic                                                     irq_o,
     input logic                                                     write,
+    input logic              [         AXES-1:0]                    ctrl_write,
+    input logic                                                     trip_ctrl_write,
     input logic              [         AXES-1:0]                    soft_trip,
     input logic              [         AXES-1:0]                    trip_clear,
     input logic                                                     fault_clear,
@@ -174,6 +176,10 @@ module bya_foc_regs_chk
       irq_enable_q
   ));
 
+  a_trip_ctrl_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trip_ctrl_write == (write && apb_paddr_i == REG_TRIP_CTRL));
+
   a_restart_on_period_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     reg_pwm_restart_d_o == (write && apb_paddr_i == REG_PERIOD));
@@ -185,6 +191,10 @@ module bya_foc_regs_chk
   // Axis state and trips
   // ==========================================================================
   for (genvar a = 0; a < int'(AXES); a++) begin : g_axis
+    a_ctrl_strobe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_write[a] == (write && 32'(apb_paddr_i) == 32'(REG_AXIS_BASE) + a * REG_AXIS_STRIDE + 32'(REG_CTRL)));
+
     a_system_trip :
     assert property (@(posedge clk_i) disable iff (!rst_ni) system_trip_i |=> tripped[a]);
 
@@ -392,6 +402,8 @@ bind bya_foc_regs bya_foc_regs_chk #(
     .step_done_o            (step_done_o),
     .irq_o                  (irq_o),
     .write                  (write),
+    .ctrl_write             (ctrl_write),
+    .trip_ctrl_write        (trip_ctrl_write),
     .soft_trip              (soft_trip),
     .trip_clear             (trip_clear),
     .fault_clear            (fault_clear),

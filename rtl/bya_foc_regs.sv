@@ -197,6 +197,14 @@ module bya_foc_regs
     return {1'b0, window} + (WINDOW_W + 1)'(WINDOW_MARGIN) <= {period, 1'b0};
   endfunction
 
+  logic period_legal;
+
+  assign period_legal = wdata[APB_DATA_W-1:COUNT_W] == '0 && wdata[COUNT_W-1:0] >= PERIOD_MIN &&
+      wdata[COUNT_W-1:0] >= pwm_cfg_q.trigger_count &&
+      window_fits(
+      sample_window_q, wdata[COUNT_W-1:0]
+  ) && !config_lock;
+
   // ==========================================================================
   // Block registers
   // ==========================================================================
@@ -211,11 +219,9 @@ module bya_foc_regs
     case (block_reg)
       REG_ID[PAGE_LSB-1:WORD_LSB]:         block_word = ID_VALUE;
       REG_PERIOD[PAGE_LSB-1:WORD_LSB]: begin
-        block_word = word_t'(pwm_cfg_q.period);
+        block_word     = word_t'(pwm_cfg_q.period);
         block_writable = 1'b1;
-        block_legal    = wdata[APB_DATA_W-1:COUNT_W] == '0 && wdata[COUNT_W-1:0] >= PERIOD_MIN &&
-            wdata[COUNT_W-1:0] >= pwm_cfg_q.trigger_count &&
-            window_fits(sample_window_q, wdata[COUNT_W-1:0]) && !config_lock;
+        block_legal    = period_legal;
       end
       REG_DEAD_TIME[PAGE_LSB-1:WORD_LSB]: begin
         block_word     = word_t'(pwm_cfg_q.dead_time);
@@ -478,7 +484,6 @@ module bya_foc_regs
   assign write = access & apb_pwrite_i & ~error;
   assign block_write = write & block_hit;
 
-  assign period_write = block_write && block_reg == REG_PERIOD[PAGE_LSB-1:WORD_LSB];
   assign dead_time_write = block_write && block_reg == REG_DEAD_TIME[PAGE_LSB-1:WORD_LSB];
   assign trigger_write = block_write && block_reg == REG_TRIGGER_COUNT[PAGE_LSB-1:WORD_LSB];
   assign window_write = block_write && block_reg == REG_SAMPLE_WINDOW[PAGE_LSB-1:WORD_LSB];
@@ -500,12 +505,15 @@ module bya_foc_regs
   end
 
   // CTRL and TRIP_CTRL feed the start pulse, which the sequencer uses in the
-  // same cycle. Their strobes are decoded with their own legal values, apart
-  // from the shared error term, to keep that path short. They equal the
-  // strobes the shared decode would give.
+  // same cycle, and PERIOD restarts the time base, whose trigger flop is set
+  // from the new count. Their strobes are decoded with their own legal values,
+  // apart from the shared error term, to keep these paths short. They equal
+  // the strobes the shared decode would give.
   logic full_write;
 
   assign full_write = access && apb_pwrite_i && apb_pstrb_i == '1;
+  assign period_write = full_write && block_hit && block_reg == REG_PERIOD[PAGE_LSB-1:WORD_LSB] &&
+      period_legal;
   assign trip_ctrl_write = full_write && block_hit &&
       block_reg == REG_TRIP_CTRL[PAGE_LSB-1:WORD_LSB] && (wdata & ~TRIP_CTRL_MASK) == '0;
 

@@ -537,7 +537,9 @@ a rise of TRIPPED or a trip again at a clear. It holds the axis, the
 axis's cause bits of the trip cycle, and in FAULT_STEP the axis's
 STEP_COUNT as it is in the trip cycle. When several axes trip in one cycle
 the record takes the lowest axis. A write of 0x8000_0000 to FAULT_RECORD
-clears it. A clear and a new trip in one cycle record the new trip.
+clears it, and FAULT_RECORD and FAULT_STEP then read zero. A cause that
+comes while the axis is already tripped is ORed into its TRIP_CAUSE but is
+not a new trip. A clear and a new trip in one cycle record the new trip.
 
 7.4 Interrupts and counters
 ---------------------------

@@ -818,7 +818,12 @@ class bya_foc_ref_model;
             trip_clear[a] = data[TB_TRIP_CLEAR+a];
           end
         end
-        TB_REG_FAULT_RECORD:  fault_valid = 1'b0;
+        TB_REG_FAULT_RECORD: begin
+          fault_valid = 1'b0;
+          fault_axis  = 0;
+          fault_cause = '0;
+          fault_step  = '0;
+        end
         TB_REG_IRQ_STATUS:    irq_status &= ~data[TB_IRQ_W-1:0];
         TB_REG_IRQ_ENABLE:    irq_enable = data[TB_IRQ_W-1:0];
         TB_REG_SAMPLE_STATUS: sample_status &= ~data[1:0];

@@ -19,8 +19,7 @@ module bya_foc_modulator
   localparam int unsigned SIN_PRODUCT_W = VALUE_W + GAIN_W + 1;
   localparam int unsigned PHASE_W = VALUE_W + 2;
   localparam int unsigned DUTY_SUM_W = VALUE_W + 3;
-  localparam int unsigned DUTY_CLAMP_W = DUTY_W + 1;
-  localparam int unsigned COMPARE_PRODUCT_W = DUTY_CLAMP_W + COUNT_W;
+  localparam int unsigned COMPARE_PRODUCT_W = DUTY_W + COUNT_W;
   localparam int unsigned PHASE_A = 0;
   localparam int unsigned PHASE_B = 1;
   localparam int unsigned PHASE_C = 2;
@@ -28,7 +27,7 @@ module bya_foc_modulator
   typedef logic signed [SIN_PRODUCT_W-1:0] sin_product_t;
   typedef logic signed [PHASE_W-1:0] phase_t;
   typedef logic signed [DUTY_SUM_W-1:0] duty_sum_t;
-  typedef logic [DUTY_CLAMP_W-1:0] duty_t;
+  typedef logic [DUTY_W-1:0] duty_t;
   typedef logic [COMPARE_PRODUCT_W-1:0] compare_product_t;
 
   // Step fields that pass the modulator unchanged
@@ -263,14 +262,17 @@ module bya_foc_modulator
   // ==========================================================================
   // Stage 6: duty clamp
   // ==========================================================================
-  duty_sum_t                         duty_min_wide;
-  duty_sum_t                         duty_max_wide;
-  duty_t                [PHASES-1:0] duty_s6_d;
+  // The period is taken into a local register here so that the multiply of
+  // the next stage starts from flops next to it
+  duty_sum_t                          duty_min_wide;
+  duty_sum_t                          duty_max_wide;
+  duty_t                [ PHASES-1:0] duty_s6_d;
 
-  logic                              valid_s6_q;
-  tag_t                              tag_s6_q;
-  bya_foc_angle_value_t              out_angle_s6_q;
-  duty_t                [PHASES-1:0] duty_s6_q;
+  logic                               valid_s6_q;
+  tag_t                               tag_s6_q;
+  bya_foc_angle_value_t               out_angle_s6_q;
+  duty_t                [ PHASES-1:0] duty_s6_q;
+  logic                 [COUNT_W-1:0] period_s6_q;
 
   assign duty_min_wide = duty_sum_t'({1'b0, duty_min_s5_q});
   assign duty_max_wide = duty_sum_t'({1'b0, duty_max_s5_q});
@@ -301,6 +303,7 @@ module bya_foc_modulator
     if (valid_s5_q) begin
       out_angle_s6_q <= out_angle_s5_q;
       duty_s6_q      <= duty_s6_d;
+      period_s6_q    <= reg_mod_period_q_i;
     end
   end
 
@@ -317,7 +320,7 @@ module bya_foc_modulator
 
   for (genvar p = 0; p < PHASES; p++) begin : g_scale
     assign compare_product_s7_d[p] = compare_product_t'(duty_s6_q[p]) *
-        compare_product_t'(reg_mod_period_q_i);
+        compare_product_t'(period_s6_q);
   end
 
   assign unused_compare_bits = ^{

@@ -38,7 +38,7 @@ module bya_foc_cordic
   localparam phase_t HALF_TURN = phase_t'(1) <<< (CORDIC_Z_W - 1);
   localparam product_t INV_GAIN = product_t'(CORDIC_INV_GAIN);
 
-  // Stage s holds the operands of iteration s; stage 0 is the pre-rotation
+  // Stage s holds the operands of iteration s, after the pre-rotation in stage 0
   logic   valid_q [STAGES];
   tag_t   tag_q   [STAGES];
   data_t  x_q     [STAGES];

@@ -23,7 +23,7 @@ module bya_foc_cordic_chk
 );
 
   // Above this magnitude the gain of 1.647 carries the iterations past the
-  // 20-bit range; every user stays below 1.77 of full scale
+  // 20-bit range. Every user stays below 1.77 of full scale.
   localparam longint RANGE = 79000;
   localparam longint RANGE_SQUARE = RANGE * RANGE;
   // Largest residue of y after the last vectoring iteration
@@ -58,6 +58,8 @@ module bya_foc_cordic_chk
       {in_tag_i, in_x_i, in_y_i}
   ));
 
+  // The magnitude is written out in the property, because a net derived in
+  // the checker was sampled one cycle late by Verilator
   a_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_valid_i |-> (longint'(in_x_i) * longint'(in_x_i) + longint'(in_y_i) * longint'(in_y_i)

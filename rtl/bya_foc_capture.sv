@@ -25,6 +25,7 @@ module bya_foc_capture
   localparam int unsigned DIFF_W = VALUE_W + 1;
   localparam int unsigned PRODUCT_W = DIFF_W + GAIN_W;
   localparam int unsigned SHIFTED_W = PRODUCT_W - CAL_SHIFT;
+  localparam int unsigned LOW_PRODUCT_W = VALUE_W + GAIN_W;
   localparam int unsigned COMPARE_W = VALUE_W + 1;
 
   localparam bya_foc_value_t VALUE_MAX = bya_foc_value_t'({1'b0, {(VALUE_W - 1) {1'b1}}});
@@ -34,7 +35,7 @@ module bya_foc_capture
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [COMPARE_W-1:0] compare_t;
 
-  // Class of a sample, decided at the port and carried down the pipeline
+  // Sample class and position
   typedef struct packed {
     logic                   calibrate;
     logic                   window;
@@ -80,7 +81,7 @@ module bya_foc_capture
     end
   end
 
-  // Samples of an axis that is not running are ignored outright
+  // Window, stray or ignored
   always_comb begin
     port_tag           = '0;
     port_tag.calibrate = adc_sample_i.valid && port_known && port_running;
@@ -129,11 +130,14 @@ module bya_foc_capture
   // ==========================================================================
   // Stage 2: gain
   // ==========================================================================
-  tag_t                   tag2_q;
-  diff_t                  diff2_q;
-  logic     [ GAIN_W-1:0] gain2_q;
-  logic     [LIMIT_W-1:0] oc_limit2_q;
-  product_t               product2;
+  // The multiply takes the low 16 bits of the difference as unsigned, and
+  // stage 3 takes GAIN << 16 off again for a negative difference, so the
+  // stage holds a plain 16 x 16 multiply.
+  tag_t                      tag2_q;
+  diff_t                     diff2_q;
+  logic  [       GAIN_W-1:0] gain2_q;
+  logic  [      LIMIT_W-1:0] oc_limit2_q;
+  logic  [LOW_PRODUCT_W-1:0] low_product2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,18 +159,22 @@ module bya_foc_capture
     end
   end
 
-  assign product2 = PRODUCT_W'(diff2_q) * PRODUCT_W'($signed({1'b0, gain2_q}));
+  assign low_product2 = unsigned'(diff2_q[VALUE_W-1:0]) * gain2_q;
 
   // ==========================================================================
-  // Stage 3: shift and saturate
+  // Stage 3: sign, shift and saturate
   // ==========================================================================
-  tag_t                           tag3_q;
-  product_t                       product3_q;
-  logic           [  LIMIT_W-1:0] oc_limit3_q;
-  logic           [SHIFTED_W-1:0] shifted3;
-  logic                           high3;
-  logic                           low3;
-  bya_foc_value_t                 cal3;
+  tag_t                               tag3_q;
+  logic           [LOW_PRODUCT_W-1:0] low_product3_q;
+  logic                               negative3_q;
+  logic           [       GAIN_W-1:0] gain3_q;
+  logic           [      LIMIT_W-1:0] oc_limit3_q;
+  product_t                           correction3;
+  product_t                           product3;
+  logic           [    SHIFTED_W-1:0] shifted3;
+  logic                               high3;
+  logic                               low3;
+  bya_foc_value_t                     cal3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,15 +186,21 @@ module bya_foc_capture
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product3_q  <= '0;
-      oc_limit3_q <= '0;
+      low_product3_q <= '0;
+      negative3_q    <= 1'b0;
+      gain3_q        <= '0;
+      oc_limit3_q    <= '0;
     end else if (tag2_q.calibrate) begin
-      product3_q  <= product2;
-      oc_limit3_q <= oc_limit2_q;
+      low_product3_q <= low_product2;
+      negative3_q    <= unsigned'(diff2_q[DIFF_W-1]);
+      gain3_q        <= gain2_q;
+      oc_limit3_q    <= oc_limit2_q;
     end
   end
 
-  assign shifted3 = SHIFTED_W'(unsigned'(product3_q >>> CAL_SHIFT));
+  assign correction3 = product_t'(negative3_q ? {1'b0, gain3_q, {VALUE_W{1'b0}}} : '0);
+  assign product3 = product_t'({1'b0, low_product3_q}) - correction3;
+  assign shifted3 = SHIFTED_W'(unsigned'(product3 >>> CAL_SHIFT));
   assign high3 = !shifted3[SHIFTED_W-1] && shifted3[SHIFTED_W-2:VALUE_W-1] != '0;
   assign low3 = shifted3[SHIFTED_W-1] && shifted3[SHIFTED_W-2:VALUE_W-1] != '1;
 
@@ -266,7 +280,7 @@ module bya_foc_capture
       assign write = tag4_q.window && seq_cap_accept_q_i[a] && !seq_cap_clear_d_i[a] &&
           int'(tag4_q.axis) == a && int'(tag4_q.phase) == p;
 
-      // An error flag clears the phase, so a later clean sample can still complete the set
+      // Error flag clears its phase
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           record_q[a].recorded[p] <= 1'b0;

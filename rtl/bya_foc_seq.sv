@@ -30,6 +30,7 @@ module bya_foc_seq
 
   logic [AXES-1:0] running;
   logic [AXES-1:0] arm;
+  logic [AXES-1:0] rearm;
   logic [AXES-1:0] ready;
   logic [AXES-1:0] grant;
   logic [AXES-1:0] result_hit;
@@ -38,6 +39,11 @@ module bya_foc_seq
 
   // Axes armed by a trigger
   assign arm = {AXES{pwm_seq_trigger_q_i}} & (running | reg_seq_start_d_i);
+
+  // Issue and bad steps see only the trigger of a running axis. The start
+  // input depends on this cycle's trips, which depend on the bad steps, so
+  // using it there would close a combinational loop through the registers.
+  assign rearm = {AXES{pwm_seq_trigger_q_i}} & running;
 
   // ==========================================================================
   // Angle capture
@@ -175,7 +181,7 @@ module bya_foc_seq
     assign timeout[a] = tail_end[a] && waiting_q[a] && !ready[a] && running[a];
 
     // Window still open at a trigger
-    assign overrun[a] = arm[a] && waiting_q[a];
+    assign overrun[a] = rearm[a] && waiting_q[a];
   end
 
   assign seq_cap_window_q_o = window_q;
@@ -191,7 +197,7 @@ module bya_foc_seq
 
   for (genvar a = 0; a < int'(AXES); a++) begin : g_ready
     assign ready[a] = running[a] && waiting_q[a] && &cap_seq_record_q_i[a].recorded &&
-        !in_flight_q[a] && !arm[a];
+        !in_flight_q[a] && !rearm[a];
   end
 
   // Lowest ready axis wins

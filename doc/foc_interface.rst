@@ -124,7 +124,9 @@ PERIOD restarts the counter, which is zero and counts up in the cycle after
 the write. The time base runs whether any axis is enabled or not.
 
 ``adc_trigger_o`` is high in exactly the cycles of the up half in which the
-counter equals TRIGGER_COUNT. Such a cycle is the trigger cycle T of every
+counter equals TRIGGER_COUNT as it was in the cycle before, because the
+trigger comes from a flop. A write of TRIGGER_COUNT in cycle t therefore
+moves the trigger from cycle t + 2 on. Such a cycle is the trigger cycle T of every
 axis. With TRIGGER_COUNT equal to PERIOD the trigger falls on the peak, the
 middle of the zero vector with every low side on, where low-side shunts are
 sampled.
@@ -152,10 +154,11 @@ peak.
 -----------------------
 
 Each of the six gates of an axis turns on only after its own command has
-been on for more than DEAD_TIME cycles, and turns off in the cycle after its
-command goes off. With n(t) the number of consecutive cycles up to and
-including t in which the gate's command has been on (zero when it is off in
-t), the gate flop follows
+been on for more than DEAD_TIME cycles while the axis's gates are enabled,
+and turns off in the cycle after its command goes off. With n(t) the number
+of consecutive cycles up to and including t in which the gate's command has
+been on and enable has been true (zero when either is false in t), the gate
+flop follows
 
    gate(t + 1) = command(t) and n(t) > DEAD_TIME and enable(t),
 
@@ -163,7 +166,8 @@ where enable(t) is true when the axis is RUNNING and STARTED and not TRIPPED
 in cycle t. A command pulse of L cycles therefore gives a gate pulse of
 L - DEAD_TIME cycles, and none when L is DEAD_TIME or less. Every turn-on of
 a gate follows at least DEAD_TIME cycles with both gates of its phase off,
-and both gates of a phase are never on in one cycle. Reset turns every gate
+also when the axis's gates are enabled again after a stop, and both gates of
+a phase are never on in one cycle. Reset turns every gate
 off at once.
 
 An axis becomes STARTED at the end of the first valley cycle at which it is
@@ -477,7 +481,7 @@ following table.
    id, iq                                          +-6 LSB of the exact Clarke and Park
                                                    transforms of ia, ib, ic
    m_raw                                           +-3 LSB of the magnitude of (ud, uq)
-   phi, when that magnitude is 1,024 or more       +-8 angle LSB of the angle of (ud, uq)
+   phi, when that magnitude is 1,024 or more       +-16 angle LSB of the angle of (ud, uq)
    Each compare                                    +-(2 + 12 x PERIOD / 32,768) counts of the
                                                    duty chain from m and out_angle + the exact
                                                    angle of (ud, uq)

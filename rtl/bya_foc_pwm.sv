@@ -167,6 +167,8 @@ module bya_foc_pwm
 
     // The on-count holds the run of the command up to the previous cycle, so
     // a run longer than the dead time shows as a count of at least DEAD_TIME.
+    // It restarts while the axis's gates are held off, so a gate enabled again
+    // waits out the dead time with both gates of its phase off.
     for (genvar g = 0; g < int'(GATES); g++) begin : g_gate
       assign gate_d[a][g] = command[a][g] && enable[a] &&
           on_count_q[a][g] >= ON_COUNT_W'(reg_pwm_cfg_q_i.dead_time);
@@ -174,7 +176,7 @@ module bya_foc_pwm
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           on_count_q[a][g] <= '0;
-        end else if (!command[a][g]) begin
+        end else if (!command[a][g] || !enable[a]) begin
           on_count_q[a][g] <= '0;
         end else if (on_count_q[a][g] != ON_COUNT_MAX) begin
           on_count_q[a][g] <= on_count_q[a][g] + 1'b1;

@@ -107,7 +107,7 @@ module bya_foc_pwm_chk
     end
 
     for (genvar g = 0; g < int'(GATES); g++) begin : g_gate
-      assign on_run[a][g] = !command[a][g] ? '0 :
+      assign on_run[a][g] = !command[a][g] || !enable[a] ? '0 :
           on_run_q[a][g] == RUN_MAX ? RUN_MAX : on_run_q[a][g] + 1'b1;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,9 +233,19 @@ module bya_foc_pwm_chk
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(gate_o[a][2*p] && gate_o[a][2*p+1]));
 
-      // A gate that is enabled again can turn on at once if its command has
-      // been on for longer than the dead time, so the dead time is counted on
-      // the other gate of the phase.
+      // Both gates of the phase are off for the dead time before a turn-on
+      a_dead_time_both_high :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+          gate_o[a][2*p]
+      ) |-> off_run_q[a][2*p+1] >= RUN_W'(reg_pwm_cfg_q_i.dead_time) &&
+          off_run_q[a][2*p] >= RUN_W'(reg_pwm_cfg_q_i.dead_time));
+
+      a_dead_time_both_low :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+          gate_o[a][2*p+1]
+      ) |-> off_run_q[a][2*p] >= RUN_W'(reg_pwm_cfg_q_i.dead_time) &&
+          off_run_q[a][2*p+1] >= RUN_W'(reg_pwm_cfg_q_i.dead_time));
+
       a_dead_time_high :
       assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
           gate_o[a][2*p]

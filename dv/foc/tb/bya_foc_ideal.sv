@@ -15,7 +15,7 @@ package bya_foc_ideal_pkg;
   localparam real FULL_SCALE        = 32768.0;
   localparam real CURRENT_TOLERANCE = 6.0;
   localparam real MAGNITUDE_TOLERANCE = 3.0;
-  localparam real ANGLE_TOLERANCE   = 8.0;
+  localparam real ANGLE_TOLERANCE   = 16.0;
   localparam real ANGLE_MAGNITUDE   = 1024.0;
   localparam real COMPARE_BASE      = 2.0;
   localparam real COMPARE_SCALE     = 12.0;

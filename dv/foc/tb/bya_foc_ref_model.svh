@@ -58,6 +58,8 @@ class bya_foc_ref_model;
   int          period;
   int          dead_time;
   int          trigger_count;
+  // The trigger flop compares with the register as it was a cycle earlier
+  int          trigger_count_seen;
   int          sample_window;
   bit   [31:0] duty_word;
   int          sum_limit;
@@ -132,6 +134,7 @@ class bya_foc_ref_model;
     period        = TB_PERIOD_RESET;
     dead_time     = TB_DEAD_TIME_RESET;
     trigger_count = TB_TRIGGER_RESET;
+    trigger_count_seen = TB_TRIGGER_RESET;
     sample_window = TB_WINDOW_RESET;
     duty_word     = TB_DUTY_RESET;
     sum_limit     = TB_SUM_LIMIT_RESET;
@@ -253,7 +256,7 @@ class bya_foc_ref_model;
   endfunction
 
   function bit trigger_now();
-    return !down && count == trigger_count;
+    return !down && count == trigger_count_seen;
   endfunction
 
   // Issued and not yet decided, from the cycle after the issue cycle up to
@@ -446,6 +449,7 @@ class bya_foc_ref_model;
     tb_access_t access = decode_access(in);
     bit         trigger = trigger_now();
     bit         valley = count == 0;
+    int         trigger_count_before = trigger_count;
     bit         running_now[AXES_MAX];
     bit         tripped_now[AXES_MAX];
     bit         enable_now[AXES_MAX];
@@ -633,6 +637,7 @@ class bya_foc_ref_model;
       fault_sync[a][0] = (a < axes) ? in.fault_n[a] : 1'b1;
     end
     system_trip_q = in.system_trip;
+    trigger_count_seen = trigger_count_before;
 
     cycle++;
   endfunction
@@ -647,7 +652,7 @@ class bya_foc_ref_model;
       for (int side = 0; side < 2; side++) begin
         int gate    = 2 * p + side;
         bit command = (side == 0) ? high_command : !high_command;
-        if (!command) run_length[axis][gate] = 0;
+        if (!command || !enable) run_length[axis][gate] = 0;
         else if (run_length[axis][gate] <= TB_DEAD_TIME_MAX) run_length[axis][gate]++;
         gates[gate] = command && run_length[axis][gate] > dead_time && enable;
       end

@@ -91,7 +91,7 @@ module bya_foc_pwm_tb;
       bit enable = running[a] && m_started[a] && !tripped[a];
       for (int g = 0; g < GATES; g++) begin
         bit command = model_command(a, g);
-        m_run[a][g] = command ? ((m_run[a][g] >= 2047) ? 2047 : m_run[a][g] + 1) : 0;
+        m_run[a][g] = command && enable ? ((m_run[a][g] >= 2047) ? 2047 : m_run[a][g] + 1) : 0;
         next_gate[a][g] = command && m_run[a][g] > int'(cfg.dead_time) && enable;
       end
     end

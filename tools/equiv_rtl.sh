@@ -3,6 +3,8 @@
 # equiv_rtl.sh : eqcheck of a unit's netlist against released RTL
 # ============================================================================
 # Usage: tools/equiv_rtl.sh UNIT COMMIT [BUILD]
+# With BLOCK=voter in the make call, UNIT is a unit of the sensor voter.
+# EQUIV_RESET names an active-low reset from which both runs start.
 set -uo pipefail
 export LC_ALL=C
 cd "$(dirname "$0")/.."
@@ -14,6 +16,7 @@ build=${3:-build}
 top=bya_$unit
 wall=${EQUIV_WALL_S:-900}
 threads=${EQUIV_THREADS:-2}
+reset=${EQUIV_RESET:-}
 
 # Settings of the Makefile and its includes
 value() {
@@ -23,6 +26,8 @@ libs=$(value SYNTH_LIBS)
 macro_libs=$(value SYNTH_MACRO_LIBS)
 synth_tool=$(value SYNTH_TOOL)
 equiv_tool=$(value EQUIV_RUN)
+rtl_list=$(value RTL_F)
+[ -n "$rtl_list" ] || { echo "equiv_rtl: no RTL file list"; exit 1; }
 
 # eqcheck refuses inputs in its working folder and paths through symbolic
 # links, so the inputs lie in in/ below a real folder
@@ -42,7 +47,8 @@ cp "$dir/syn/$top.v" "$dir/in/net.v"
 # ----------------------------------------------------------------------------
 git -C "$root" archive "$commit" rtl | tar -x -C "$dir/released" ||
   { echo "equiv_rtl: commit $commit not found"; exit 1; }
-sources=$(grep -v -E '^[[:space:]]*(#|//|-|$)' "$dir/released/rtl/bya_dcls.f" | sed "s|^|$dir/released/|")
+[ -f "$dir/released/$rtl_list" ] || { echo "equiv_rtl: $rtl_list not in commit $commit"; exit 1; }
+sources=$(grep -v -E '^[[:space:]]*(#|//|-|$)' "$dir/released/$rtl_list" | sed "s|^|$dir/released/|")
 # shellcheck disable=SC2086
 $synth_tool ref --top "$top" $(for f in $libs $macro_libs; do printf -- '--lib %s ' "$f"; done) \
   -o "$dir/in/ref.v" --findings "$dir/findings.txt" $sources > "$dir/ref.log" 2>&1 ||
@@ -62,6 +68,10 @@ $synth_tool ref --top "$top" $(for f in $libs $macro_libs; do printf -- '--lib %
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
+  if [ -n "$reset" ]; then
+    echo "reset: {$reset: 0}"
+    echo "reset_cycles: 1"
+  fi
   echo "hints: ['in/st']"
   echo "budget_wall_s: $wall"
   echo "threads: $threads"

@@ -133,10 +133,14 @@ equiv-unit:
 # A unit's present RTL against the RTL of an earlier commit
 # ----------------------------------------------------------------------------
 # make equiv-rtl EQUIV_UNIT=signature EQUIV_BASE=c8f9f87
+# EQUIV_RESET=rst_ni starts both designs from one cycle of reset, for units
+# whose pipeline registers agree only once a valid flag has loaded them.
+EQUIV_RESET     ?=
 equiv-rtl:
 	@test -n "$(EQUIV_UNIT)" || { echo "equiv-rtl: set EQUIV_UNIT"; exit 1; }
 	@test -n "$(EQUIV_BASE)" || { echo "equiv-rtl: set EQUIV_BASE to a commit"; exit 1; }
-	@tools/equiv_rtl.sh $(EQUIV_UNIT) $(EQUIV_BASE) $(BUILD)
+	@EQUIV_RESET=$(EQUIV_RESET) EQUIV_WALL_S=$(EQUIV_WALL_S) EQUIV_THREADS=$(EQUIV_THREADS) \
+	  tools/equiv_rtl.sh $(EQUIV_UNIT) $(EQUIV_BASE) $(BUILD)
 
 # ============================================================================
 # Netlist simulation

@@ -32,6 +32,7 @@ module bya_voter_vote_value
 
   typedef logic signed [SAMPLE_WIDTH-1:0] sample_t;
   typedef logic signed [DEV_WIDTH-1:0] dev_t;
+  typedef logic signed [DEV_WIDTH:0] half_t;
   typedef logic signed [CMP_W-1:0] cmp_t;
 
   // Channel pairs, each with its lower and higher index
@@ -48,11 +49,21 @@ module bya_voter_vote_value
     CASE_MEDIAN = 2'd3
   } vote_case_e;
 
+  // Half a difference, rounded up
+  function automatic dev_t ceil_half(sample_t minuend, sample_t subtrahend);
+    half_t sum;
+    sum = half_t'(minuend) - half_t'(subtrahend) + half_t'(1);
+    return dev_t'(sum >>> 1);
+  endfunction
+
   // ==========================================================================
-  // Stage 1: pairwise differences
+  // Stage 1: pairwise differences and pair deviations
   // ==========================================================================
   sample_t [GROUP_CHANNELS-1:0] sample;
   dev_t    [         PAIRS-1:0] diff_s1_d;
+  dev_t    [         PAIRS-1:0] neg_diff_s1_d;
+  dev_t    [         PAIRS-1:0] pair_first_dev_s1_d;
+  dev_t    [         PAIRS-1:0] pair_second_dev_s1_d;
   cmp_t                         neg_limit_s1_d;
 
   logic                         valid_s1_q;
@@ -62,16 +73,32 @@ module bya_voter_vote_value
   cmp_t                         limit_s1_q;
   cmp_t                         neg_limit_s1_q;
   dev_t    [         PAIRS-1:0] diff_s1_q;
+  dev_t    [         PAIRS-1:0] neg_diff_s1_q;
+  dev_t    [         PAIRS-1:0] pair_first_dev_s1_q;
+  dev_t    [         PAIRS-1:0] pair_second_dev_s1_q;
 
   for (genvar c = 0; c < GROUP_CHANNELS; c++) begin : g_sample
     assign sample[c] = signed'(sample_i[c]);
   end
 
+  // Each difference in both directions, so stage 2 only selects
+  assign diff_s1_d[PAIR_01]            = DEV_WIDTH'(sample[0]) - DEV_WIDTH'(sample[1]);
+  assign diff_s1_d[PAIR_12]            = DEV_WIDTH'(sample[1]) - DEV_WIDTH'(sample[2]);
+  assign diff_s1_d[PAIR_02]            = DEV_WIDTH'(sample[0]) - DEV_WIDTH'(sample[2]);
+  assign neg_diff_s1_d[PAIR_01]        = DEV_WIDTH'(sample[1]) - DEV_WIDTH'(sample[0]);
+  assign neg_diff_s1_d[PAIR_12]        = DEV_WIDTH'(sample[2]) - DEV_WIDTH'(sample[1]);
+  assign neg_diff_s1_d[PAIR_02]        = DEV_WIDTH'(sample[2]) - DEV_WIDTH'(sample[0]);
+  assign neg_limit_s1_d                = -cmp_t'(dev_limit_i);
 
-  assign diff_s1_d[PAIR_01] = DEV_WIDTH'(sample[0]) - DEV_WIDTH'(sample[1]);
-  assign diff_s1_d[PAIR_12] = DEV_WIDTH'(sample[1]) - DEV_WIDTH'(sample[2]);
-  assign diff_s1_d[PAIR_02] = DEV_WIDTH'(sample[0]) - DEV_WIDTH'(sample[2]);
-  assign neg_limit_s1_d     = -cmp_t'(dev_limit_i);
+  // With diff = first - second, the floor mean leaves the first channel with
+  // diff - (diff >>> 1) and the second with -(diff >>> 1), whichever is larger.
+  // Both are the difference in their own direction halved and rounded up.
+  assign pair_first_dev_s1_d[PAIR_01]  = ceil_half(sample[0], sample[1]);
+  assign pair_first_dev_s1_d[PAIR_12]  = ceil_half(sample[1], sample[2]);
+  assign pair_first_dev_s1_d[PAIR_02]  = ceil_half(sample[0], sample[2]);
+  assign pair_second_dev_s1_d[PAIR_01] = ceil_half(sample[1], sample[0]);
+  assign pair_second_dev_s1_d[PAIR_12] = ceil_half(sample[2], sample[1]);
+  assign pair_second_dev_s1_d[PAIR_02] = ceil_half(sample[2], sample[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,12 +110,15 @@ module bya_voter_vote_value
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      sample_s1_q    <= sample;
-      usable_s1_q    <= usable_i;
-      single_ok_s1_q <= single_ok_i;
-      limit_s1_q     <= cmp_t'(dev_limit_i);
-      neg_limit_s1_q <= neg_limit_s1_d;
-      diff_s1_q      <= diff_s1_d;
+      sample_s1_q          <= sample;
+      usable_s1_q          <= usable_i;
+      single_ok_s1_q       <= single_ok_i;
+      limit_s1_q           <= cmp_t'(dev_limit_i);
+      neg_limit_s1_q       <= neg_limit_s1_d;
+      diff_s1_q            <= diff_s1_d;
+      neg_diff_s1_q        <= neg_diff_s1_d;
+      pair_first_dev_s1_q  <= pair_first_dev_s1_d;
+      pair_second_dev_s1_q <= pair_second_dev_s1_d;
     end
   end
 
@@ -100,11 +130,9 @@ module bya_voter_vote_value
   logic                            less_12;
   logic                            less_02;
   logic       [GROUP_CHANNELS-1:0] median_s2;
-  dev_t       [         PAIRS-1:0] neg_diff_s2;
   dev_t       [GROUP_CHANNELS-1:0] median_dev_s2;
   logic       [         PAIRS-1:0] pair_s2;
   dev_t                            pair_diff_s2;
-  dev_t                            pair_round_s2;
   dev_t                            pair_first_dev_s2;
   dev_t                            pair_second_dev_s2;
   sample_t                         pair_first_s2;
@@ -151,20 +179,16 @@ module bya_voter_vote_value
     end
   end
 
-  for (genvar p = 0; p < PAIRS; p++) begin : g_neg_diff
-    assign neg_diff_s2[p] = -diff_s1_q[p];
-  end
-
   always_comb begin
     median_dev_s2 = '0;
     case (1'b1)
       median_s2[0]: begin
-        median_dev_s2[1] = neg_diff_s2[PAIR_01];
-        median_dev_s2[2] = neg_diff_s2[PAIR_02];
+        median_dev_s2[1] = neg_diff_s1_q[PAIR_01];
+        median_dev_s2[2] = neg_diff_s1_q[PAIR_02];
       end
       median_s2[1]: begin
         median_dev_s2[0] = diff_s1_q[PAIR_01];
-        median_dev_s2[2] = neg_diff_s2[PAIR_12];
+        median_dev_s2[2] = neg_diff_s1_q[PAIR_12];
       end
       default: begin
         median_dev_s2[0] = diff_s1_q[PAIR_02];
@@ -198,14 +222,22 @@ module bya_voter_vote_value
     endcase
   end
 
-  // The rounding bit is built at full width because one proof front end
-  // sign-extends a one-bit cast to a signed type.
-  assign pair_round_s2 = signed'({{(DEV_WIDTH - 1) {1'b0}}, pair_diff_s2[0]});
-
-  // With diff = first - second, the floor mean leaves the first channel with
-  // diff - (diff >>> 1) and the second with -(diff >>> 1), whichever is larger.
-  assign pair_first_dev_s2 = (pair_diff_s2 >>> 1) + pair_round_s2;
-  assign pair_second_dev_s2 = -(pair_diff_s2 >>> 1);
+  always_comb begin
+    case (1'b1)
+      pair_s2[PAIR_01]: begin
+        pair_first_dev_s2  = pair_first_dev_s1_q[PAIR_01];
+        pair_second_dev_s2 = pair_second_dev_s1_q[PAIR_01];
+      end
+      pair_s2[PAIR_12]: begin
+        pair_first_dev_s2  = pair_first_dev_s1_q[PAIR_12];
+        pair_second_dev_s2 = pair_second_dev_s1_q[PAIR_12];
+      end
+      default: begin
+        pair_first_dev_s2  = pair_first_dev_s1_q[PAIR_02];
+        pair_second_dev_s2 = pair_second_dev_s1_q[PAIR_02];
+      end
+    endcase
+  end
 
   always_comb begin
     pick_s2_d = '0;

@@ -334,35 +334,39 @@ module bya_voter_vote_value
     disagree_s3_d     = '0;
     agree_s3_d        = '0;
     drift_update_s3_d = '0;
-    unique case (vote_case_s2_q)
-      CASE_MEDIAN: begin
-        value_s3_d        = pick_s2_q;
-        result_valid_s3_d = 1'b1;
-        fail_s3_d         = 1'b0;
-        disagree_s3_d     = ~within_s3;
-        agree_s3_d        = within_s3;
-        drift_update_s3_d = {GROUP_CHANNELS{two_agree_s3}};
-      end
-      CASE_PAIR: begin
-        if (pair_agree_s3) begin
-          value_s3_d        = mean_s3;
-          result_valid_s3_d = 1'b1;
-          fail_s3_d         = 1'b0;
-          agree_s3_d        = usable_s2_q;
-          drift_update_s3_d = usable_s2_q;
-        end
-      end
-      CASE_SINGLE: begin
-        agree_s3_d = usable_s2_q;
-        if (single_ok_s2_q) begin
+    // The case is evaluated only while the stage holds a group, so it never
+    // checks the vote case register before its first load.
+    if (valid_s2_q) begin
+      unique case (vote_case_s2_q)
+        CASE_MEDIAN: begin
           value_s3_d        = pick_s2_q;
           result_valid_s3_d = 1'b1;
-          degraded_s3_d     = 1'b1;
           fail_s3_d         = 1'b0;
+          disagree_s3_d     = ~within_s3;
+          agree_s3_d        = within_s3;
+          drift_update_s3_d = {GROUP_CHANNELS{two_agree_s3}};
         end
-      end
-      CASE_NONE: ;
-    endcase
+        CASE_PAIR: begin
+          if (pair_agree_s3) begin
+            value_s3_d        = mean_s3;
+            result_valid_s3_d = 1'b1;
+            fail_s3_d         = 1'b0;
+            agree_s3_d        = usable_s2_q;
+            drift_update_s3_d = usable_s2_q;
+          end
+        end
+        CASE_SINGLE: begin
+          agree_s3_d = usable_s2_q;
+          if (single_ok_s2_q) begin
+            value_s3_d        = pick_s2_q;
+            result_valid_s3_d = 1'b1;
+            degraded_s3_d     = 1'b1;
+            fail_s3_d         = 1'b0;
+          end
+        end
+        CASE_NONE: ;
+      endcase
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

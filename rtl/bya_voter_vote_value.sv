@@ -32,7 +32,6 @@ module bya_voter_vote_value
 
   typedef logic signed [SAMPLE_WIDTH-1:0] sample_t;
   typedef logic signed [DEV_WIDTH-1:0] dev_t;
-  typedef logic signed [DEV_WIDTH:0] half_t;
   typedef logic signed [CMP_W-1:0] cmp_t;
 
   // Channel pairs, each with its lower and higher index
@@ -49,11 +48,12 @@ module bya_voter_vote_value
     CASE_MEDIAN = 2'd3
   } vote_case_e;
 
-  // Half a difference, rounded up
-  function automatic dev_t ceil_half(sample_t minuend, sample_t subtrahend);
-    half_t sum;
-    sum = half_t'(minuend) - half_t'(subtrahend) + half_t'(1);
-    return dev_t'(sum >>> 1);
+  // The rounding bit is built at full width because one proof front end
+  // sign-extends a one-bit cast to a signed type.
+  function automatic dev_t ceil_half(dev_t diff);
+    dev_t round;
+    round = signed'({{(DEV_WIDTH - 1) {1'b0}}, diff[0]});
+    return (diff >>> 1) + round;
   endfunction
 
   // ==========================================================================
@@ -93,12 +93,12 @@ module bya_voter_vote_value
   // With diff = first - second, the floor mean leaves the first channel with
   // diff - (diff >>> 1) and the second with -(diff >>> 1), whichever is larger.
   // Both are the difference in their own direction halved and rounded up.
-  assign pair_first_dev_s1_d[PAIR_01]  = ceil_half(sample[0], sample[1]);
-  assign pair_first_dev_s1_d[PAIR_12]  = ceil_half(sample[1], sample[2]);
-  assign pair_first_dev_s1_d[PAIR_02]  = ceil_half(sample[0], sample[2]);
-  assign pair_second_dev_s1_d[PAIR_01] = ceil_half(sample[1], sample[0]);
-  assign pair_second_dev_s1_d[PAIR_12] = ceil_half(sample[2], sample[1]);
-  assign pair_second_dev_s1_d[PAIR_02] = ceil_half(sample[2], sample[0]);
+  assign pair_first_dev_s1_d[PAIR_01]  = ceil_half(diff_s1_d[PAIR_01]);
+  assign pair_first_dev_s1_d[PAIR_12]  = ceil_half(diff_s1_d[PAIR_12]);
+  assign pair_first_dev_s1_d[PAIR_02]  = ceil_half(diff_s1_d[PAIR_02]);
+  assign pair_second_dev_s1_d[PAIR_01] = ceil_half(neg_diff_s1_d[PAIR_01]);
+  assign pair_second_dev_s1_d[PAIR_12] = ceil_half(neg_diff_s1_d[PAIR_12]);
+  assign pair_second_dev_s1_d[PAIR_02] = ceil_half(neg_diff_s1_d[PAIR_02]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -60,6 +60,10 @@ class bya_foc_ref_model;
   int          trigger_count;
   // The trigger flop compares with the register as it was a cycle earlier
   int          trigger_count_seen;
+  // The shadow loads from the registers as they are in the trigger cycle,
+  // before a write of that cycle takes effect
+  tb_axis_config_t config_seen [AXES_MAX];
+  bit              lock_seen   [AXES_MAX];
   int          sample_window;
   bit   [31:0] duty_word;
   int          sum_limit;
@@ -473,6 +477,11 @@ class bya_foc_ref_model;
     int         issue_axis = -1;
 
     for (int a = 0; a < AXES_MAX; a++) begin
+      config_seen[a] = live_config(a);
+      lock_seen[a]   = axis_update_lock[a];
+    end
+
+    for (int a = 0; a < AXES_MAX; a++) begin
       running_now[a] = axis_running[a];
       tripped_now[a] = axis_tripped[a];
       enable_now[a]  = axis_enable[a];
@@ -768,7 +777,7 @@ class bya_foc_ref_model;
     int raw  = int'(in.angle_value[axis]);
     bit flag = in.angle_error[axis];
 
-    if (start || !axis_update_lock[axis]) shadow[axis] = live_config(axis);
+    if (start || !lock_seen[axis]) shadow[axis] = config_seen[axis];
 
     if (start) begin
       axis_running[axis]   = 1'b1;

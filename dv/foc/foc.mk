@@ -1,0 +1,112 @@
+# ============================================================================
+# foc.mk : lint, elaboration and tests of the current-loop controller
+# ============================================================================
+
+FOC_TOP          := bya_foc
+FOC_RTL_F        := rtl/bya_foc.f
+FOC_CHK_F        := rtl/bya_foc_chk.f
+FOC_TB_F         := dv/foc/tb/bya_foc_tb.f
+FOC_LISTS        := dv/foc/tests.list
+FOC_KNOWN        := dv/foc/known_failures.list
+FOC_LINT_AXES    := 1 2 3 4
+FOC_TEST_AXES    := 3 4
+FOC_RANDOM       := random_config random_motor random_adc random_trips random_apb random_reset
+FOC_TESTS        := $(BUILD)/foc/tests.list
+FOC_SEEDS_LIST   := $(BUILD)/foc/seeds.list
+FOC_VL_DIR       := $(BUILD)/vl/foc
+
+# Both sizes run at once, each with half of the jobs
+FOC_JOBS         := $(shell j=$$(( $(JOBS) / 2 )); echo $$(( j > 0 ? j : 1 )))
+
+# `make test-foc SEEDS=N` adds N seeds of every random test, from SEEDS_FROM on.
+SEEDS            ?=
+ifeq ($(origin SEEDS_FROM),undefined)
+SEEDS_FROM       := $(shell date +%s)
+endif
+
+.PHONY: lint-foc elab-foc test-foc test-foc-build test-foc-vl test-foc-sim foc-seeds-force
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint-foc:
+	@set -e; for axes in $(FOC_LINT_AXES); do \
+	  echo "lint-foc AXES=$$axes"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/bya_waivers.vlt -f $(FOC_RTL_F) \
+	    --top-module $(FOC_TOP) -GAXES=$$axes; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/bya_waivers.vlt -f $(FOC_RTL_F) -f $(FOC_CHK_F) \
+	    --top-module $(FOC_TOP) -GAXES=$$axes; \
+	  $(SLANG) -f $(FOC_RTL_F) --top $(FOC_TOP) -G AXES=$$axes -Weverything \
+	    $(SLANG_WAIVE) -Werror; \
+	  $(SLANG) -f $(FOC_RTL_F) -f $(FOC_CHK_F) --top $(FOC_TOP) -G AXES=$$axes \
+	    -Weverything $(SLANG_WAIVE) -Werror; \
+	done
+
+# ============================================================================
+# Elaboration check
+# ============================================================================
+elab-foc:
+	@mkdir -p $(BUILD)/elab
+	$(call ELAB_RUN,$(FOC_TOP)) -f $(FOC_RTL_F) > $(BUILD)/elab/foc.log 2>&1; rc=$$?; \
+	  cat $(BUILD)/elab/foc.log; exit $$rc
+
+# ============================================================================
+# Tests
+# ============================================================================
+$(FOC_SEEDS_LIST): foc-seeds-force
+	@mkdir -p $(dir $@)
+	@echo "# extra seeds $(SEEDS_FROM) on" > $@
+	@for i in $$(seq 0 $$(( $(or $(SEEDS),0) - 1 ))); do \
+	  for test in $(FOC_RANDOM); do echo "$$test $$(( $(SEEDS_FROM) + i ))" >> $@; done; \
+	done
+
+$(FOC_TESTS): $(FOC_LISTS) $(FOC_SEEDS_LIST)
+	@mkdir -p $(dir $@)
+	cat $(FOC_LISTS) $(FOC_SEEDS_LIST) > $@
+
+test-foc-build:
+	@mkdir -p $(FOC_VL_DIR)
+	@rc=0; \
+	for axes in $(FOC_TEST_AXES); do \
+	  echo "$(VERILATOR) controller testbench AXES=$$axes"; \
+	  ( $(VERILATOR) $(VL_BUILD_FLAGS) -j $(FOC_JOBS) --Mdir $(FOC_VL_DIR)/a$$axes \
+	      -o Vbya_foc_tb --top-module bya_foc_tb +define+BYA_FOC_AXES=$$axes \
+	      -f $(FOC_RTL_F) -f $(FOC_CHK_F) -f $(FOC_TB_F) \
+	      > $(FOC_VL_DIR)/a$$axes.log 2>&1 || { tail -40 $(FOC_VL_DIR)/a$$axes.log; exit 1; } ) & \
+	done; \
+	for job in $$(jobs -p); do wait $$job || rc=1; done; \
+	exit $$rc
+
+# Verilator from a random start state
+test-foc-vl: test-foc-build $(FOC_TESTS)
+	@rc=0; \
+	for axes in $(FOC_TEST_AXES); do \
+	  dv/scripts/run_tests.sh foc-a$$axes-verilator $(FOC_TESTS) $(FOC_KNOWN) \
+	    $(BUILD)/logs/foc_a$${axes}_vl $(FOC_JOBS) \
+	    "$(FOC_VL_DIR)/a$$axes/Vbya_foc_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" \
+	    > $(BUILD)/logs/foc_a$${axes}_vl.summary 2>&1 & \
+	done; \
+	for job in $$(jobs -p); do wait $$job || rc=1; done; \
+	for axes in $(FOC_TEST_AXES); do cat $(BUILD)/logs/foc_a$${axes}_vl.summary; done; \
+	exit $$rc
+
+# The simulator from X
+test-foc-sim: $(FOC_TESTS)
+	@mkdir -p $(BUILD)/logs
+	@rc=0; \
+	for axes in $(FOC_TEST_AXES); do \
+	  dv/scripts/run_tests.sh foc-a$$axes-$(SIM_NAME) $(FOC_TESTS) $(FOC_KNOWN) \
+	    $(BUILD)/logs/foc_a$${axes}_sim $(FOC_JOBS) \
+	    "$(call SIM_RUN,bya_foc_tb,{seed}) +define+BYA_FOC_AXES=$$axes -f $(FOC_RTL_F) \
+	     -f $(FOC_CHK_F) -f $(FOC_TB_F) +TEST={test} +SEED={seed}" \
+	    > $(BUILD)/logs/foc_a$${axes}_sim.summary 2>&1 & \
+	done; \
+	for job in $$(jobs -p); do wait $$job || rc=1; done; \
+	for axes in $(FOC_TEST_AXES); do cat $(BUILD)/logs/foc_a$${axes}_sim.summary; done; \
+	exit $$rc
+
+test-foc:
+	@rc=0; \
+	$(MAKE) --no-print-directory test-foc-vl || rc=1; \
+	$(MAKE) --no-print-directory test-foc-sim || rc=1; \
+	exit $$rc

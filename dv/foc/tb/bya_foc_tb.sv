@@ -779,7 +779,7 @@ module bya_foc_tb;
     bit ok;
     ok = at_most ? value <= target : value == target;
     $display("MEASURE %s axes=%0d value=%0d target=%s%0d %s", name, AXES, value,
-             at_most ? "<=" : "", target, ok ? "PASS" : "FAIL");
+             at_most ? "<=" : "==", target, ok ? "PASS" : "FAIL");
     if (!ok) tb_error($sformatf("%s is %0d, target %0d", name, value, target));
   endfunction
 

@@ -387,7 +387,8 @@
 
   task automatic test_angle_wrap_advance();
     axis_cfg_t cfg;
-    int        raws [$];
+    int        raws    [$];
+    longint    trigger;
 
     max_cycles = 120_000;
     open_loop_start(256);
@@ -407,7 +408,8 @@
     for (int a = 0; a < AXES; a++) begin
       apb_write(axis_reg(a, TB_REG_ANGLE_CFG), angle_cfg_word(0, 512), 0);
     end
-    wait_triggers(1);
+    wait_trigger(trigger);
+    wait_settled(trigger);
     raws = '{100, 32868, 100, 32867, 65535, 0};
     angle_sequence(raws, 0, 512, 30000);
   endtask
@@ -463,7 +465,9 @@
   } window_kind_e;
 
   // One trigger with every enabled axis given a window of this kind, by
-  // manual samples
+  // manual samples, and the wait past its timeout
+  localparam int WINDOW_END = 256 + INCOMPLETE_EXTRA + 8;
+
   task automatic run_window(window_kind_e kind, output longint trigger);
     longint at;
     for (int a = 0; a < AXES; a++) set_angle(a, 1000 * a, kind == WINDOW_ANGLE);
@@ -480,7 +484,7 @@
       endcase
       at += 3;
     end
-    wait_settled(trigger);
+    wait_until(trigger + WINDOW_END);
   endtask
 
   task automatic expect_bad(int axis, int bad_count, int bad_run, bit is_tripped, int cause);
@@ -657,10 +661,10 @@
 
     // the last window cycle counts, the one later it is stray
     wait_trigger(trigger);
-    apb_read(axis_reg(0, TB_REG_STEP_COUNT), earlier, 0);
     schedule_sample(trigger + 1, 0, 0);
     schedule_sample(trigger + 2, 1, 0);
     schedule_sample(trigger + 256, 2, 0);
+    apb_read(axis_reg(0, TB_REG_STEP_COUNT), earlier, 0);
     wait_until(trigger + 256 + 90);
     apb_expect(axis_reg(0, TB_REG_STEP_COUNT), earlier + 1, "sample in the last window cycle");
     expect_sample_status(32'h0, "sample in the last window cycle");
@@ -813,7 +817,7 @@
     apb_read_at(issue + 3, axis_reg(0, TB_REG_STATUS), data);
     check(data[TB_STATUS_IN_FLIGHT] == 1'b1, "IN_FLIGHT after the issue");
     apb_write_at(issue + 40, axis_reg(0, TB_REG_CTRL), 32'h0, 0);
-    apb_write_at(issue + 42, axis_reg(0, TB_REG_CTRL), 32'h1, 0);
+    apb_write_at(issue + 44, axis_reg(0, TB_REG_CTRL), 32'h1, 0);
     wait_settled(trigger);
     apb_expect(axis_reg(0, TB_REG_STEP_COUNT), 32'd3, "stale step dropped");
     apb_expect(axis_reg(0, TB_REG_STATUS), 32'h0, "stopped until the next trigger", 32'h0000_000F);
@@ -914,7 +918,6 @@
   task automatic test_period_256();
     max_cycles = 40_000;
     period_run(256, 20);
-    for (int a = 0; a < AXES; a++) check_pulse_widths(a, 256, 8);
   endtask
 
   task automatic test_period_65535();

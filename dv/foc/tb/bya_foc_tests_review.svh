@@ -139,7 +139,7 @@
         apb_read(axis_reg(a, TB_REG_ID_IQ), data, 0);
         id     = field16(data, 0);
         iq     = field16(data, 1);
-        alpha  = real'((2 * 32767 + 2 * 32767) * 21845 / 65536);
+        alpha  = real'((64'd131068 * 64'd21845) >> 16);
         want_d = alpha * $cos(angles[k] * TWO_PI / 65536.0);
         want_q = -alpha * $sin(angles[k] * TWO_PI / 65536.0);
         if (want_d > 32767.0) want_d = 32767.0;

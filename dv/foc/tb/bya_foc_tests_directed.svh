@@ -867,8 +867,8 @@
     expect_uq(2000, "unlocked");
 
     // a write in the trigger cycle waits for the next trigger
-    apb_write_at(trigger + 2 * 256, axis_reg(0, TB_REG_FF), pair_word(0, 3000), 0);
-    wait_trigger(trigger);
+    trigger += 2 * 256;
+    apb_write_at(trigger, axis_reg(0, TB_REG_FF), pair_word(0, 3000), 0);
     wait_settled(trigger);
     apb_expect(axis_reg(0, TB_REG_UD_UQ), pair_word(0, 2000), "write in the trigger cycle");
     wait_trigger(trigger);
@@ -877,8 +877,8 @@
 
     // the lock set in the trigger cycle holds that trigger's shadow
     apb_write(axis_reg(0, TB_REG_FF), pair_word(0, 4000), 0);
-    apb_write_at(trigger + 2 * 256, axis_reg(0, TB_REG_CTRL), 32'h3, 0);
-    wait_trigger(trigger);
+    trigger += 2 * 256;
+    apb_write_at(trigger, axis_reg(0, TB_REG_CTRL), 32'h3, 0);
     wait_settled(trigger);
     apb_expect(axis_reg(0, TB_REG_UD_UQ), pair_word(0, 4000), "lock in the trigger cycle");
     apb_write(axis_reg(0, TB_REG_FF), pair_word(0, 5000), 0);

@@ -163,7 +163,7 @@ module bya_foc_pwm_chk
 
   a_count_up :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !reg_pwm_restart_d_i && !down && count < period |=>
+    rst_ni && !reg_pwm_restart_d_i && !down && count < period |=>
       !down && count == $past(
       count
   ) + 1'b1);

@@ -126,8 +126,10 @@ module bya_foc_regs_chk
   // ==========================================================================
   // APB handshake
   // ==========================================================================
+  // The sampled reset keeps the edge that releases reset out, where the
+  // disable condition already sees the new reset level
   a_ready_always :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |-> apb_pready_o);
 
   a_error_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pslverr_o |-> access);

@@ -43,6 +43,18 @@ GLS_TB_TOP      := bya_voter_tb
 GLS_RESET_TB    := dv/gls/bya_voter_gls_reset_tb.sv
 endif
 
+# The controller's netlist test and reset check, with no macro models
+ifeq ($(BLOCK),foc)
+EQUIV_DIR       := $(BUILD)/foc/equiv
+GLS_DIR         := $(BUILD)/foc/gls
+GLS_TEST        := iq_step
+GLS_MODELS      :=
+GLS_PKGS        := rtl/bya_foc_pkg.sv
+GLS_TB_F        := dv/gls/bya_foc_gls_tb.f
+GLS_TB_TOP      := bya_foc_tb
+GLS_RESET_TB    := dv/gls/bya_foc_gls_reset_tb.sv
+endif
+
 # The flow's Makefile is run serially and stops at its first error
 FLOW_ARGS        = -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
                    DESIGN_NAME=bya_$(1) WORK_HOME=$(abspath $(PNR_DIR)/$(1)/flow) \

@@ -58,10 +58,11 @@ PNR_CONFIG      := syn/config.mk
 PNR_TOOL        ?= $(or $(PNR_EXE),laypnr)
 
 # ----------------------------------------------------------------------------
-# Block: the lockstep checker (dcls, default) or the sensor voter (voter)
+# Block: the lockstep checker (dcls, default), the sensor voter (voter) or
+# the current-loop controller (foc)
 # ----------------------------------------------------------------------------
-# BLOCK=voter points synth, pnr, equiv and gls at the voter, which is laid
-# out whole from its own config and has no macro.
+# BLOCK=voter and BLOCK=foc point synth, pnr, equiv and gls at the voter or
+# the controller, each laid out whole from its own config with no macro.
 BLOCK           ?= dcls
 
 ifeq ($(BLOCK),voter)
@@ -73,8 +74,17 @@ SYNTH_MACRO_LIBS :=
 SYNTH_MODELS    :=
 SYNTH_FOCUS     :=
 PNR_CONFIG      := syn/voter/config.mk
+else ifeq ($(BLOCK),foc)
+RTL_F           := rtl/bya_foc.f
+SYNTH_TOP       := bya_foc
+SYNTH_DIR       := $(BUILD)/foc/syn
+SYNTH_SDC       := syn/foc/bya_foc.sdc
+SYNTH_MACRO_LIBS :=
+SYNTH_MODELS    :=
+SYNTH_FOCUS     :=
+PNR_CONFIG      := syn/foc/config.mk
 else ifneq ($(BLOCK),dcls)
-$(error BLOCK must be dcls or voter, not $(BLOCK))
+$(error BLOCK must be dcls, voter or foc, not $(BLOCK))
 endif
 
 .PHONY: synth

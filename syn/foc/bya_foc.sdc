@@ -1,0 +1,42 @@
+# ============================================================================
+# bya_foc.sdc : clock and port constraints, ASAP7 at 575 MHz
+# ============================================================================
+
+# Clock, in picoseconds
+set clock_period 1739
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port budgets
+# The ADC interface, the encoder interfaces, the system trip and APB are
+# driven from flops placed next to the block, and the gates, trigger and
+# status outputs go to flops there too, so every input and output gets a
+# fifth of the cycle. The earliest input comes from a flop on the same clock
+# tree, after its insertion delay and clock-to-output delay, which a tenth of
+# the cycle covers.
+set input_max  [expr {0.20 * $clock_period}]
+set input_min  [expr {0.10 * $clock_period}]
+set output_max [expr {0.20 * $clock_period}]
+set output_min 20
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
+
+set_input_delay  -max $input_max  -clock clk $data_inputs
+set_input_delay  -min $input_min  -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# Reset is unbuffered before placement, so it is not timed
+set_input_delay -max $input_max -clock clk [get_ports rst_ni]
+set_input_delay -min $input_min -clock clk [get_ports rst_ni]
+set_false_path -from [get_ports rst_ni]
+
+# Gate-driver faults
+# These inputs come from the gate drivers with no relation to clk, so their
+# budgets above mean nothing. The path is cut only up to the first flop of
+# the synchronizer, which is the only load of each input, and the path from
+# that flop to the second stays timed to give metastability a full cycle.
+set_false_path -from [get_ports gate_fault_ni*] -to [get_cells u_fault_sync.sync_meta_q*]
+
+set_load 2.0 [all_outputs]

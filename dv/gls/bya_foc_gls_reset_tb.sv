@@ -19,16 +19,16 @@ module bya_foc_gls_reset_tb;
   // ==========================================================================
   // Idle inputs
   // ==========================================================================
-  bya_foc_sample_t                             adc_sample;
-  bya_foc_angle_t  [AXES-1:0]                  angle;
-  logic            [AXES-1:0][GATES-1:0]       gate;
-  logic            [AXES-1:0]                  tripped;
-  logic            [AXES-1:0]                  step_done;
+  bya_foc_sample_t                       adc_sample;
+  bya_foc_angle_t  [AXES-1:0]            angle;
+  logic            [AXES-1:0][GATES-1:0] gate;
+  logic            [AXES-1:0]            tripped;
+  logic            [AXES-1:0]            step_done;
 
-  logic adc_trigger;
-  logic irq;
-  logic apb_pready;
-  logic apb_pslverr;
+  logic                                  adc_trigger;
+  logic                                  irq;
+  logic                                  apb_pready;
+  logic                                  apb_pslverr;
 
   assign adc_sample = '0;
   assign angle      = '0;
@@ -68,8 +68,9 @@ module bya_foc_gls_reset_tb;
     if ($isunknown({adc_trigger, gate, tripped, step_done, irq, apb_pready, apb_pslverr})) begin
       unknown_cycles++;
       if (unknown_cycles <= 10) begin
-        $display("%0t: unknown control output %s: trigger %b gates %b tripped %b done %b irq %b apb %b%b",
-                 $time, phase, adc_trigger, gate, tripped, step_done, irq, apb_pready, apb_pslverr);
+        $display(
+            "%0t: unknown control output %s: trigger %b gates %b tripped %b done %b irq %b apb %b%b",
+            $time, phase, adc_trigger, gate, tripped, step_done, irq, apb_pready, apb_pslverr);
       end
     end else if (gate != '0) begin
       gate_on_cycles++;
@@ -97,8 +98,9 @@ module bya_foc_gls_reset_tb;
     if (unknown_cycles == 0 && gate_on_cycles == 0) begin
       $display("TEST PASSED: foc_gls_reset");
     end else begin
-      $error("TEST FAILED: foc_gls_reset, %0d cycles with an unknown control output, %0d with a gate on",
-             unknown_cycles, gate_on_cycles);
+      $error(
+          "TEST FAILED: foc_gls_reset, %0d cycles with an unknown control output, %0d with a gate on",
+          unknown_cycles, gate_on_cycles);
     end
     $finish;
   end

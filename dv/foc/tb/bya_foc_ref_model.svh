@@ -58,6 +58,12 @@ class bya_foc_ref_model;
   int          period;
   int          dead_time;
   int          trigger_count;
+  // The trigger flop compares with the register as it was a cycle earlier
+  int          trigger_count_seen;
+  // The shadow loads from the registers as they are in the trigger cycle,
+  // before a write of that cycle takes effect
+  tb_axis_config_t config_seen [AXES_MAX];
+  bit              lock_seen   [AXES_MAX];
   int          sample_window;
   bit   [31:0] duty_word;
   int          sum_limit;
@@ -132,6 +138,7 @@ class bya_foc_ref_model;
     period        = TB_PERIOD_RESET;
     dead_time     = TB_DEAD_TIME_RESET;
     trigger_count = TB_TRIGGER_RESET;
+    trigger_count_seen = TB_TRIGGER_RESET;
     sample_window = TB_WINDOW_RESET;
     duty_word     = TB_DUTY_RESET;
     sum_limit     = TB_SUM_LIMIT_RESET;
@@ -253,7 +260,7 @@ class bya_foc_ref_model;
   endfunction
 
   function bit trigger_now();
-    return !down && count == trigger_count;
+    return !down && count == trigger_count_seen;
   endfunction
 
   // Issued and not yet decided, from the cycle after the issue cycle up to
@@ -446,6 +453,7 @@ class bya_foc_ref_model;
     tb_access_t access = decode_access(in);
     bit         trigger = trigger_now();
     bit         valley = count == 0;
+    int         trigger_count_before = trigger_count;
     bit         running_now[AXES_MAX];
     bit         tripped_now[AXES_MAX];
     bit         enable_now[AXES_MAX];
@@ -467,6 +475,11 @@ class bya_foc_ref_model;
     bit         irq_next = |(irq_status & irq_enable);
     bit   [5:0] gate_next[AXES_MAX];
     int         issue_axis = -1;
+
+    for (int a = 0; a < AXES_MAX; a++) begin
+      config_seen[a] = live_config(a);
+      lock_seen[a]   = axis_update_lock[a];
+    end
 
     for (int a = 0; a < AXES_MAX; a++) begin
       running_now[a] = axis_running[a];
@@ -633,6 +646,7 @@ class bya_foc_ref_model;
       fault_sync[a][0] = (a < axes) ? in.fault_n[a] : 1'b1;
     end
     system_trip_q = in.system_trip;
+    trigger_count_seen = trigger_count_before;
 
     cycle++;
   endfunction
@@ -647,7 +661,7 @@ class bya_foc_ref_model;
       for (int side = 0; side < 2; side++) begin
         int gate    = 2 * p + side;
         bit command = (side == 0) ? high_command : !high_command;
-        if (!command) run_length[axis][gate] = 0;
+        if (!command || !enable) run_length[axis][gate] = 0;
         else if (run_length[axis][gate] <= TB_DEAD_TIME_MAX) run_length[axis][gate]++;
         gates[gate] = command && run_length[axis][gate] > dead_time && enable;
       end
@@ -763,7 +777,7 @@ class bya_foc_ref_model;
     int raw  = int'(in.angle_value[axis]);
     bit flag = in.angle_error[axis];
 
-    if (start || !axis_update_lock[axis]) shadow[axis] = live_config(axis);
+    if (start || !lock_seen[axis]) shadow[axis] = config_seen[axis];
 
     if (start) begin
       axis_running[axis]   = 1'b1;

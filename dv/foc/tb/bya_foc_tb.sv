@@ -60,9 +60,13 @@ module bya_foc_tb;
     assign angle[a] = bya_foc_angle_t'({angle_value[a], angle_error[a]});
   end
 
+`ifdef BYA_NETLIST
+  bya_foc u_dut (
+`else
   bya_foc #(
       .AXES(AXES)
   ) u_dut (
+`endif
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .adc_trigger_o(adc_trigger),

@@ -91,7 +91,8 @@ test-foc-vl: test-foc-build $(FOC_TESTS)
 	for axes in $(FOC_TEST_AXES); do cat $(BUILD)/logs/foc_a$${axes}_vl.summary; done; \
 	exit $$rc
 
-# The simulator from X
+# The simulator from X; PERIOD 65,535 runs for about 5 ms of simulated time
+test-foc-sim: SIM_TIMEOUT_TICKS = 20000000000
 test-foc-sim: $(FOC_TESTS)
 	@mkdir -p $(BUILD)/logs
 	@rc=0; \

@@ -202,9 +202,21 @@ module bya_foc_pwm_chk
   // ==========================================================================
   // Compares and STARTED
   // ==========================================================================
+  // A reset between two edges clears the compares without a valley, so the
+  // change is checked only from the second edge after reset
+  logic [1:0] settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else begin
+      settled_q <= {settled_q[0], 1'b1};
+    end
+  end
+
   for (genvar a = 0; a < int'(AXES); a++) begin : g_axis
     a_compare_at_valley :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !settled_q[1]) $changed(
         compare_q[a]
     ) |-> $past(
         valley

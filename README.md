@@ -264,8 +264,9 @@ that measured it.
 | Frame period, internal timer | 32 cycles | 32 at FRAME_PERIOD = 31 | `make test` (measure_period) |
 | Closest accepted external ticks, four / eight groups | none stated | 13 / 17 cycles | `make test` (measure_period) |
 | Samples on every channel in every cycle | every cycle | every cycle, in every random test | `make test` (random_*) |
-| Synthesis at 1,739 ps, ASAP7 slow corner | no negative slack | 21,422 cells, 5,315 registers, 3,397.1 um2; +35 ps by the layout estimate, -15.8 ps by ideal clocks before repair | `make synth BLOCK=voter` |
-| Layout of the whole voter at the WC and BC corners | every net routed, no DRC violation, no negative slack | 29,963 cells, 4,036.7 um2, 0 unrouted nets, 0 router DRC violations; setup +165.01 ps and hold +29.39 ps (WC), setup +626.52 ps and hold +7.96 ps (BC) | `make pnr BLOCK=voter` |
+| Synthesis at 1,739 ps, ASAP7 slow corner | no negative slack | 21,876 cells, 5,537 registers, 3,521.5 um2; +29 ps by the layout estimate, +12.5 ps by ideal clocks before repair | `make synth BLOCK=voter` |
+| Layout of the whole voter at the WC and BC corners | every net routed, no DRC violation, no negative slack | 31,334 cells, 4,236.6 um2, 0 unrouted nets, 0 router DRC violations; setup +153.55 ps and hold +28.21 ps (WC), setup +623.87 ps and hold +5.94 ps (BC) | `make pnr BLOCK=voter` |
+| Value unit against release 1.0 | equal | equivalent | `make equiv-rtl BLOCK=voter EQUIV_UNIT=voter_vote_value EQUIV_BASE=64103a0 EQUIV_RESET=rst_ni` |
 | Routed netlist against its RTL | equal | equivalent | `make equiv BLOCK=voter` |
 | Synthesized netlist | one test and a reset check | random_vote passes, every control output known after reset from X | `make gls BLOCK=voter` |
 
@@ -275,7 +276,7 @@ Verification figures:
 |---|---|---|
 | Voter test lists at 4 and 8 groups, Verilator and simulator | 58 tests at each size, all passing on both | `make test` |
 | Longest frame period, one frame of 2^24 cycles | passes at 4 and 8 groups on Verilator, and on the simulator with the larger run limit of its target | `make test-voter-long` |
-| Line and branch coverage of the voter's RTL | 100 % lines (749/749), 100 % branches (226/226), 1 point waived with its reason, against 90 %; port digests of all 58 runs equal to the test build's | `make coverage` |
+| Line and branch coverage of the voter's RTL | 100 % lines (768/768), 100 % branches (228/228), 1 point waived with its reason, against 90 %; port digests of all 58 runs equal to the test build's | `make coverage` |
 | Cover points of the voter's test plan | 39 of 39 hit over 58 passing runs, none waived | `make coverage` |
 | Frame done exactly GROUPS + 8 cycles after each accepted tick, every other tick an overrun | proved (unbounded, 12- and 14-induction at one and two groups) | `make formal` |
 | Results change only at frame done, all groups together | proved (unbounded, PDR, two groups) | `make formal` |
@@ -292,10 +293,8 @@ verification, each with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Value unit stage 2 by ideal clocks | The path from the pair differences to the deviation of the mean of two (`u_vote.u_value.dev_s2_q`) misses the clock by 15.8 ps by ideal clocks before repair. It meets the clock by the layout estimate (+35 ps) and after layout (+165.01 ps WC setup). |
 | Longest frame period outside `make test` | `vr6_frame_period_max` simulates one frame of 2^24 cycles, which takes minutes, so it runs in `make test-voter-long` and not in CI. |
 | Reach of the proofs | The frame, latch and clear proofs run at one and two groups, with reset only in the first cycle. At four and eight groups and for resets in mid-frame these properties are checked by the property checker in simulation. The vote proofs take the usable flags as free inputs. |
 | Sizes simulated | The tests run at four and eight groups. One group is checked by lint only. |
 | Counter ranges | An age counting up to 65,535 from a sample, and the wrap of FRAME_COUNT and OVERRUN_COUNT, are not reached by a test. A persistence count of 15 cannot be seen, because the channel latches out when it gets there. |
-| Unique case warning from X | On the simulator from X, the value unit's `unique case` on its vote case warns once at time zero, before reset has acted on the pipeline. The tests pass, and the warning does not recur after reset. |
 | Time of the CI line | The CI line for both blocks took 3,347 s (about 56 minutes) on the 8-core machine, against an aim of about half an hour, with other builds running for part of it (`bash .ci/run`). The voter's testbench puts every test in one process, which the C++ compiler takes about five minutes to build, and it is built three times (two sizes and coverage). |

@@ -37,9 +37,16 @@ declare -A unit_files=(
   [vote]="rtl/bya_voter_vote*.sv"
   [drift]="rtl/bya_voter_drift.sv"
   [regs]="rtl/bya_voter_regs.sv"
+  [foc_capture]="rtl/bya_foc_capture.sv"
+  [foc_seq]="rtl/bya_foc_seq.sv"
+  [foc_pwm]="rtl/bya_foc_pwm.sv rtl/bya_foc_sync.sv"
+  [foc_cordic]="rtl/bya_foc_cordic.sv"
+  [foc_step]="rtl/bya_foc_transform.sv rtl/bya_foc_pi.sv rtl/bya_foc_vlimit.sv rtl/bya_foc_modulator.sv"
+  [foc_regs]="rtl/bya_foc_regs.sv rtl/bya_foc_status.sv"
 )
-# The sensor voter's units are drawn only when --units names them, so a draw
-# of the checker without --units keeps its list and quotas
+# The units of the sensor voter and of the current-loop controller are drawn
+# only when --units names them, so a draw of the checker without --units
+# keeps its list and quotas
 if [ -n "$only_units" ]; then
   read -r -a units <<< "$only_units"
 fi

@@ -9,9 +9,11 @@ MUTANT_TABLE   ?= dv/mutants/mutants.tsv
 MUTANT_WAIVERS := dv/mutants/waivers.txt
 # Survivors that no test or proof has closed yet; each is a known issue
 MUTANT_OPEN    := dv/mutants/open.txt
-# The lockstep checker's units, then the sensor voter's
+# The lockstep checker's units, then the sensor voter's and the current-loop
+# controller's
 MUTANT_UNITS   ?= stagger signature sync_ctrl store_fifo state_ckpt replay_log recovery \
-                  capture frame_seq vote drift regs
+                  capture frame_seq vote drift regs \
+                  foc_capture foc_seq foc_pwm foc_cordic foc_step foc_regs
 MUTANT_MAX_WAIVED := 2
 # A list of row ids narrows a run to those rows, for example MUTANT_IDS="M07 M21"
 MUTANT_IDS     ?=
@@ -28,6 +30,7 @@ MUTANT_SIM_ENV  = $(if $(MUTANT_SIM),MUTANT_SIM_RUN='$(call SIM_RUN,{top},{seed}
                   MUTANT_SIM_CHECK='$(call SIM_CHECK,{top})')
 MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' KNOWN=$(KNOWN) \
                   VOTER_KNOWN='$(VOTER_KNOWN)' MUTANT_VOTER_LISTS='$(VOTER_LISTS)' \
+                  FOC_KNOWN='$(FOC_KNOWN)' MUTANT_FOC_LISTS='$(FOC_LISTS)' \
                   MUTANT_VL_BUILD_FLAGS='$(VL_BUILD_FLAGS)' MUTANT_VL_RUN_FLAGS='$(VL_RUN_FLAGS)'
 
 .PHONY: mutants mutants-report mutants-locate

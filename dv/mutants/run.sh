@@ -64,19 +64,27 @@ make_copy() {
   tar -C "$root" --exclude='./build*' --exclude=./.git -cf - . | tar -C "$dest" -xf -
 }
 
-# Units of the sensor voter, which has its own bench
+# Units of the sensor voter and of the current-loop controller, each block
+# with its own bench
 voter_units=" capture frame_seq vote drift regs "
+foc_units=" foc_capture foc_seq foc_pwm foc_step foc_regs "
 
 # Bench of a unit: its own, if it has one with a test list, else the top
+# The CORDIC has a self-contained unit bench, which the controller's other
+# units lack.
 bench_of() {
   if [[ $voter_units == *" $1 "* ]]; then echo voter
+  elif [[ $foc_units == *" $1 "* ]]; then echo foc
+  elif [ "$1" = foc_cordic ]; then echo foc_cordic
   elif [ -f "dv/unit/$1/tb.f" ] && [ -s "dv/unit/$1/tests.list" ]; then echo "$1"
   else echo top; fi
 }
 
 # Top module and file lists of a bench
-# The voter's bench is built with four groups, as its make test builds it
+# The voter's bench is built with four groups, as its make test builds it,
+# and the controller's with three axes
 voter_groups=4
+foc_axes=3
 bench_top() {
   case $1 in
     top)   echo bya_tb ;;
@@ -88,11 +96,18 @@ bench_sources() {
     top)   echo "-f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f dv/tb/bya_tb.f" ;;
     voter) echo "+define+BYA_VOTER_GROUPS=$voter_groups -f rtl/bya_voter.f -f rtl/bya_voter_chk.f" \
                 "-f dv/voter/tb/bya_voter_tb.f" ;;
+    foc)   echo "+define+BYA_FOC_AXES=$foc_axes -f rtl/bya_foc.f -f rtl/bya_foc_chk.f" \
+                "-f dv/foc/tb/bya_foc_tb.f" ;;
+    foc_cordic) echo "-f dv/foc/unit/cordic/tb.f" ;;
     *)     echo "-f rtl/bya_dcls.f -f rtl/bya_dcls_chk.f -f dv/unit/$1/tb.f" ;;
   esac
 }
 known_of() {
-  if [ "$1" = voter ]; then echo "${VOTER_KNOWN:-dv/voter/known_failures.list}"; else echo "$known"; fi
+  case $1 in
+    voter)          echo "${VOTER_KNOWN:-dv/voter/known_failures.list}" ;;
+    foc|foc_cordic) echo "${FOC_KNOWN:-dv/foc/known_failures.list}" ;;
+    *)              echo "$known" ;;
+  esac
 }
 
 # Build a bench inside a copy; 0 when it built
@@ -137,6 +152,12 @@ list_of() {
     (cd "$root" && cat ${MUTANT_VOTER_LISTS:-dv/voter/tests.list dv/voter/directed.list dv/voter/cover.list}) \
       > "$2/voter_tests_all.list"
     echo voter_tests_all.list
+  elif [ "$1" = foc ]; then
+    # shellcheck disable=SC2086
+    (cd "$root" && cat ${MUTANT_FOC_LISTS:-dv/foc/tests.list}) > "$2/foc_tests_all.list"
+    echo foc_tests_all.list
+  elif [ "$1" = foc_cordic ]; then
+    echo dv/foc/unit/cordic/tests.list
   else
     echo "dv/unit/$1/tests.list"
   fi

@@ -110,15 +110,21 @@ known_of() {
   esac
 }
 
+# The simulator runs a bench when MUTANT_SIM_RUN is set, unless
+# MUTANT_VL_BENCHES names the bench for Verilator
+on_simulator() {
+  [ -n "${MUTANT_SIM_RUN:-}" ] && [[ " ${MUTANT_VL_BENCHES:-} " != *" $1 "* ]]
+}
+
 # Build a bench inside a copy; 0 when it built
-# With MUTANT_SIM_RUN set, the simulator compiles at each run, so the build
-# step is its elaboration check alone.
+# On the simulator, which compiles at each run, the build step is its
+# elaboration check alone.
 build_bench() {
   local dir=$1 bench=$2 top sources check
   top=$(bench_top "$bench")
   sources=$(bench_sources "$bench")
   mkdir -p "$dir/obj"
-  if [ -n "${MUTANT_SIM_RUN:-}" ]; then
+  if on_simulator "$bench"; then
     check=${MUTANT_SIM_CHECK//\{top\}/$top}
     # shellcheck disable=SC2086
     (cd "$dir" && $check $sources) > "$dir/build.log" 2>&1
@@ -133,7 +139,7 @@ build_bench() {
 run_bench() {
   local dir=$1 bench=$2 list=$3 top command
   top=$(bench_top "$bench")
-  if [ -n "${MUTANT_SIM_RUN:-}" ]; then
+  if on_simulator "$bench"; then
     command="${MUTANT_SIM_RUN//\{top\}/$top} $(bench_sources "$bench") +TEST={test} +SEED={seed}"
   else
     command="obj/$top/V$top +TEST={test} +SEED={seed} $run_flags"

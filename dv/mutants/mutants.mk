@@ -26,10 +26,8 @@ MUTANT_LIST_JOBS ?= 3
 
 # The simulator runs the mutants; set MUTANT_SIM= to build each with Verilator
 MUTANT_SIM     ?= 1
-# Benches that Verilator runs even so. The simulator fails every controller
-# test on an unchanged copy, at two checker assertions just after reset, so
-# a mutant there could never count as killed.
-MUTANT_VL_BENCHES ?= foc
+# Benches that Verilator runs even so, for example MUTANT_VL_BENCHES=foc
+MUTANT_VL_BENCHES ?=
 MUTANT_SIM_ENV  = $(if $(MUTANT_SIM),MUTANT_SIM_RUN='$(call SIM_RUN,{top},{seed})' \
                   MUTANT_SIM_CHECK='$(call SIM_CHECK,{top})')
 MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' KNOWN=$(KNOWN) \

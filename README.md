@@ -9,9 +9,12 @@ rolls both cores back to a SECDED-protected golden image while device reads
 and interrupts are replayed from a log. Only repeated or unrecoverable faults
 raise the safe-state (feathering) request.
 
-The repository also holds a companion block that builds, tests and lays out
-alone: `bya_voter`, a triple-redundant sensor voter for the blade angles and
-the rotor speed, with drift tracking (see [Sensor voter](#sensor-voter)).
+The repository also holds two companion blocks, each of which builds, tests
+and lays out alone: `bya_voter`, a triple-redundant sensor voter for the
+blade angles and the rotor speed, with drift tracking (see
+[Sensor voter](#sensor-voter)), and `bya_foc`, a fixed-point field-oriented
+current-loop controller of the pitch motors (see
+[Current-loop controller](#current-loop-controller)).
 
 ## Block diagram
 
@@ -91,6 +94,7 @@ the rotor speed, with drift tracking (see [Sensor voter](#sensor-voter)).
 | `make gls`       | One top-level test on the synthesized netlist and a reset check from X (outside CI) |
 | `make synth BLOCK=voter` (likewise `pnr`, `equiv`, `gls`) | The same sign-off steps for the sensor voter, laid out whole (outside CI) |
 | `make test-voter-long` | The voter's one-frame test of the longest frame period, 2^24 cycles (outside CI) |
+| `make synth BLOCK=foc` (likewise `pnr`, `equiv`, `gls`) | The same sign-off steps for the current-loop controller, laid out whole (outside CI) |
 | `make programs`  | Rebuild the pitch-loop programs, Spike logs and traces |
 
 The test command of this project, which CI runs, is:
@@ -298,3 +302,90 @@ verification, each with its reason.
 | Sizes simulated | The tests run at four and eight groups. One group is checked by lint only. |
 | Counter ranges | An age counting up to 65,535 from a sample, and the wrap of FRAME_COUNT and OVERRUN_COUNT, are not reached by a test. A persistence count of 15 cannot be seen, because the channel latches out when it gets there. |
 | Time of the CI line | The CI line for both blocks took 3,347 s (about 56 minutes) on the 8-core machine, against an aim of about half an hour, with other builds running for part of it (`bash .ci/run`). The voter's testbench puts every test in one process, which the C++ compiler takes about five minutes to build, and it is built three times (two sizes and coverage). |
+
+## Current-loop controller
+
+`bya_foc` closes the phase-current loops of the pitch motors: AXES
+permanent-magnet synchronous motors, three by default, each on a three-phase
+two-level inverter. In every PWM period it triggers the phase-current ADC,
+captures each rotor's electrical angle, transforms the measured currents
+into the rotor frame, runs a PI controller for each of id and iq, limits the
+voltage vector, transforms it back and drives the inverter with
+center-aligned space-vector PWM with dead time. It trips an axis on
+overcurrent, on a gate-driver fault, on the system trip input, on a software
+request and after repeated bad steps. The block has no connection to the
+other two. It is specified in the Biya Current-Loop Controller Interface
+Specification, and its verification in Biya Current-Loop Controller
+Verification Results.
+
+```
+ adc_sample_i            angle_i (per axis)                     adc_trigger_o
+      |                        |                                      ^
+      v                        v                                      |
+ +-------------+  records +-----------------+  one step   +-----------------------+
+ | capture     |--------->| step sequencer  |  per cycle  | transform: Clarke,    |
+ | classify,   |          | trigger, angle, |------------>| Park (CORDIC)         |
+ | calibrate,  |          | windows, issue, |             +-----------------------+
+ | overcurrent |          | commit decision |                        |
+ +-------------+          +-----------------+             +-----------------------+
+      |                       ^       |                    | PI d and q,           |
+      |                       |       | commit             | integrators           |
+      |                       |       v                    +-----------------------+
+      |                 +-------------------+                        |
+      |                 | PWM: time base,   |             +-----------------------+
+      |                 | compares, dead    |             | voltage limit and     |
+      |                 | time, gates       |--> gate_o   | inverse Park (CORDIC) |
+      |                 +-------------------+             +-----------------------+
+      |                       ^                                      |
+      |                       |                           +-----------------------+
+      +---------------------->| registers and protection |<--| modulator: min-max,  |
+        overcurrent           | APB4, shadows, trips,     |   | duty clamp, compares  |
+                              | fault record, counters    |   +-----------------------+
+ gate_fault_ni --> sync ----->|                           |--> tripped_o, step_done_o, irq_o
+ system_trip_i -------------->+---------------------------+
+```
+
+Features:
+
+- AXES axes, 1 to 4 by parameter and 3 by default, each with three current
+  channels, its own encoder angle, six gates and a gate-driver fault input.
+- A tagged ADC stream of at most one sample per cycle in any channel order,
+  classified in the cycle it arrives (window of a running axis, or stray),
+  calibrated per channel through one pipelined multiplier and compared with
+  the axis's overcurrent limit.
+- One up-down PWM time base of 256 to 65,535 counts for every axis, the ADC
+  trigger at any count of the up half, compares loaded at the valley, and a
+  dead time of 0 to 1,023 cycles on each gate's own turn-on.
+- A step per axis and PWM period: Clarke and Park transforms, d and q PI
+  controllers with integrator clamp, feed-forward and conditional
+  integration, a vector limit, an angle advance and inverse Park transform,
+  and min-max zero-sequence modulation with duty clamps. Every step is exact
+  to the bit, and one pipelined CORDIC module serves the three rotations.
+- Per-axis configuration shadows loaded at the trigger, with an update lock.
+- Trips on overcurrent, gate-driver fault, the system trip input, a software
+  request and BAD_LIMIT consecutive bad steps, each turning the gates off
+  within its bound, with a fault record, step and bad-step counters and five
+  interrupt sources behind an APB4 target. The C register header is
+  sw/bya_foc_regs.h.
+
+### Measured results
+
+The controller's targets are the compares in the shadow within 100 cycles of
+a ready set, the gate-off bounds of each trip cause, every axis's step within
+one PWM period at PERIOD = 256, samples in every cycle, and 575 MHz on ASAP7
+(Biya Current-Loop Controller Interface Specification, section 9). Every
+figure below names the make target that measured it.
+
+| Target | Requirement | Measured | Make target (test) |
+|---|---|---|---|
+| Ready set to compare shadow, one axis | 100 cycles | 79 | `make test` (measure_latency_one_axis) |
+| Every axis with a set ready, three / four axes | 102 / 103 cycles | 81 / 82 | `make test` (measure_latency_all_axes) |
+| Gates off after the system trip / a software trip | 3 cycles | 2 / 2 | `make test` (trip_system, trip_software) |
+| Gates off after a gate-driver fault | 4 cycles | 4 | `make test` (trip_driver_fault) |
+| Gates off after an overcurrent sample at the port | 8 cycles | 7 | `make test` (trip_overcurrent) |
+| Steps of every axis at PERIOD = 256, SAMPLE_WINDOW = 256, three and four axes | one PWM period (512 cycles) | 340 cycles from the trigger to the last commit | `make test` (measure_step_time) |
+| Settling of an iq and an id reference step, closed loop with the testbench motor | none stated | 8,704 and 4,608 cycles (three axes) | `make test` (iq_step, id_step) |
+| Samples accepted | every cycle | every cycle, in every random test | `make test` (random_*) |
+| Synthesis at 1,739 ps, ASAP7 slow corner | no negative slack | 45,046 cells, 10,303 registers, 7,239.3 um2; +4 ps by the layout estimate, -88.9 ps by ideal clocks before repair | `make synth BLOCK=foc` |
+| Layout of the whole controller at the WC and BC corners | every net routed, no DRC violation, no negative slack | 62,259 cells, 8,553.46 um2, 0 unrouted nets, 0 router DRC violations; setup +82.54 ps and hold +36.71 ps (WC), setup +593.45 ps and hold +6.75 ps (BC) | `make pnr BLOCK=foc` |
+| Routed netlist against its RTL | equal | equivalent | `make equiv BLOCK=foc` |

@@ -79,6 +79,7 @@ test-foc-build:
 
 # Verilator from a random start state
 test-foc-vl: test-foc-build $(FOC_TESTS)
+	@mkdir -p $(BUILD)/logs
 	@rc=0; \
 	for axes in $(FOC_TEST_AXES); do \
 	  dv/scripts/run_tests.sh foc-a$$axes-verilator $(FOC_TESTS) $(FOC_KNOWN) \

@@ -23,8 +23,9 @@ module bya_foc_tb;
   // Motor models take one Euler step per this many cycles
   localparam int MOTOR_STEP = 4;
 
-  // The scoreboard stops the test at this many mismatches
-  localparam int MISMATCH_LIMIT = 20;
+  // The scoreboard stops the test at this many mismatches, unless
+  // +MISMATCH_LIMIT= asks for more while a failure is looked into
+  int mismatch_limit = 20;
 
   // ==========================================================================
   // Clock, reset and cycle count
@@ -239,7 +240,7 @@ module bya_foc_tb;
   logic      [255:0] last_outputs = '0;
 
   function automatic void sb_error(string port, string want, string seen);
-    if (sb_errors < MISMATCH_LIMIT) begin
+    if (sb_errors < mismatch_limit) begin
       $display("ERROR: scoreboard: cycle %0d (model cycle %0d) port %s expected %s seen %s", cycle,
                model.cycle, port, want, seen);
     end
@@ -403,12 +404,28 @@ module bya_foc_tb;
     end
   endfunction
 
+  // +TRACE_FROM= and +TRACE_TO= print every cycle in between
+  longint trace_from = -1;
+  longint trace_to = -1;
+
+  function automatic void trace_cycle(tb_out_t want);
+    string line;
+    line = $sformatf("TRACE %0d count %0d trigger %b", cycle, model.timebase(), adc_trigger);
+    for (int a = 0; a < AXES; a++) begin
+      line = {line, $sformatf(" | %0d: gate %b/%b run %b start %b trip %b done %b", a, gate[a],
+                              want.gate[a], model.running(a), model.started(a), model.tripped(a),
+                              step_done[a])};
+    end
+    $display("%s", line);
+  endfunction
+
   function automatic void scoreboard_cycle();
     tb_in_t  in;
     tb_out_t want;
 
     in   = collect_inputs();
     want = model.eval(in);
+    if (cycle >= trace_from && cycle <= trace_to) trace_cycle(want);
     sb_cycles++;
     compare_outputs(in, want);
     digest_outputs(in);
@@ -470,7 +487,7 @@ module bya_foc_tb;
         if (model_live) scoreboard_cycle();
       end
       plant_cycle();
-      if (sb_errors >= MISMATCH_LIMIT) begin
+      if (sb_errors >= mismatch_limit) begin
         $display("ERROR: scoreboard: stopping after %0d mismatches", sb_errors);
         finish_test();
       end
@@ -867,6 +884,9 @@ module bya_foc_tb;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("MISMATCH_LIMIT=%d", mismatch_limit));
+    void'($value$plusargs("TRACE_FROM=%d", trace_from));
+    void'($value$plusargs("TRACE_TO=%d", trace_to));
     void'($urandom(seed));
     rng        = new(seed);
     model      = new(AXES);

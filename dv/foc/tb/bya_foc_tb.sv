@@ -451,7 +451,7 @@ module bya_foc_tb;
     take_steps();
   endfunction
 
-  // First cycle later the last reset, in testbench cycles
+  // First cycle after the last reset, in testbench cycles
   longint cycle0;
 
   function automatic void reset_cycle(bit in_first_cycle = 1'b0);
@@ -635,10 +635,11 @@ module bya_foc_tb;
 
   // Closed loop on every axis in the mask at a PWM period, motors turning
   task automatic closed_loop_start(int period = 256, int mask = -1, real speed = 0.5,
-                                   int dead_time = 8, int window = 0);
+                                   int dead_time = 8, int window = 0, int trigger_count = -1);
     if (mask < 0) mask = all_axes();
     if (window == 0) window = (2 * period - 128 < 256) ? 2 * period - 128 : 256;
-    set_timebase(period, dead_time, period, window);
+    if (trigger_count < 0) trigger_count = period;
+    set_timebase(period, dead_time, trigger_count, window);
     @(negedge clk);
     for (int a = 0; a < AXES; a++) begin
       if (mask[a]) begin
@@ -741,16 +742,18 @@ module bya_foc_tb;
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // Asserted a little later a rising edge, released at a rising edge
+  // Asserted a little after a rising edge. Released a nanosecond after a
+  // rising edge, as the flop of a reset synchronizer would release it, so
+  // that no process sees the release at the edge itself.
   task automatic apply_reset(int hold = 2, real delay = 3.0);
     @(posedge clk);
     #(delay) rst_n = 1'b0;
     repeat (hold) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n <= #1 1'b1;
     @(negedge clk);
   endtask
 
-  // The access phase of this access falls in the first cycle later reset
+  // The access phase of this access falls in the first cycle after reset
   task automatic apply_reset_access(int hold, logic [11:0] addr, logic write, logic [31:0] data,
                                     output logic [31:0] rdata, output logic slverr);
     @(posedge clk);
@@ -763,7 +766,7 @@ module bya_foc_tb;
     apb.pwdata  <= data;
     apb.pstrb   <= 4'hF;
     @(posedge clk);
-    rst_n       <= 1'b1;
+    rst_n       <= #1 1'b1;
     apb.penable <= 1'b1;
     @(negedge clk);
     rdata = apb.prdata;
@@ -800,7 +803,7 @@ module bya_foc_tb;
     if (!ok) tb_error($sformatf("%s is %0d, target %0d", name, value, target));
   endfunction
 
-  // Cycles from `from` to the first cycle later which every gate of the axis
+  // Cycles from `from` to the first cycle after which every gate of the axis
   // stays off for `quiet` cycles, so a dead-time gap is not taken for the trip
   task automatic gates_off_after(int axis, longint from, int limit, output longint latency,
                                  input int quiet = 24);
@@ -902,7 +905,7 @@ module bya_foc_tb;
     plant_build();
 
     repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n <= #1 1'b1;
     @(negedge clk);
 
     test_go = 1'b1;

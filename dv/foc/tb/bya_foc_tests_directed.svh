@@ -33,7 +33,7 @@
     return high ? int'(signed'(word[31:16])) : int'(signed'(word[15:0]));
   endfunction
 
-  // Steps of a window are decided this many cycles later its trigger
+  // Steps of a window are decided this many cycles after its trigger
   localparam int SETTLE = 220;
 
   task automatic wait_settled(longint trigger);
@@ -220,7 +220,7 @@
     end
   endtask
 
-  // Integrator voltage later k steps, the step adding `increment`, clamped
+  // Integrator voltage after k steps, the step adding `increment`, clamped
   function automatic int clamped(int steps, int increment, int limit);
     longint value;
     value = longint'(steps) * increment;
@@ -646,7 +646,7 @@
     wait_settled(trigger);
     expect_sample_status(32'h1, "sample in the trigger cycle");
 
-    // in the issue cycle (dropped quietly) and the cycle later it (stray)
+    // in the issue cycle (dropped quietly) and the cycle after it (stray)
     wait_trigger(trigger);
     void'(send_phases(0, trigger + 1, 0, 0, 0));
     schedule_sample(trigger + 3 + 5, 1, 3000);
@@ -659,7 +659,7 @@
     wait_settled(trigger);
     expect_sample_status(32'h1, "sample after the issue cycle");
 
-    // the last window cycle counts, the one later it is stray
+    // the last window cycle counts, the one after it is stray
     wait_trigger(trigger);
     schedule_sample(trigger + 1, 0, 0);
     schedule_sample(trigger + 2, 1, 0);
@@ -716,7 +716,7 @@
     apb_expect(axis_reg(0, TB_REG_BAD_COUNT), 32'd1, "incomplete");
     expect_sample_status(32'h2, "error flag");
 
-    // the error of a complete set arriving earlier the record
+    // the error of a complete set arriving before the record
     wait_trigger(trigger);
     schedule_sample(trigger + 1, 0, 0);
     schedule_sample(trigger + 2, 1, 0);
@@ -765,7 +765,7 @@
     check(step_done_count[0] == earlier, "step committed after a disable before its commit cycle");
     apb_expect(axis_reg(0, TB_REG_STEP_COUNT), 32'd1, "dropped step");
 
-    // disable seen first later the commit cycle: committed
+    // disable seen first after the commit cycle: committed
     set_ctrl(0, 1'b1);
     one_window(0, trigger);
     wait_settled(trigger);
@@ -890,16 +890,18 @@
   // ==========================================================================
   // Time base
   // ==========================================================================
-  task automatic period_run(int period, int periods);
+  task automatic period_run(int period, int periods, int trigger_count);
     longint      first;
     longint      trigger;
     logic [31:0] data;
+    int          want;
 
-    closed_loop_start(period);
+    closed_loop_start(period, -1, 0.5, 8, 0, trigger_count);
     wait_trigger(first);
     apb_read_at(first + 5, TB_REG_TIMEBASE, data);
-    check(data == 32'((period - 5) | (1 << TB_TIMEBASE_DOWN)), $sformatf(
-          "TIMEBASE 0x%08x five cycles after the peak trigger", data));
+    want = trigger_count + 5;
+    if (want > period) want = (2 * period - want) | (1 << TB_TIMEBASE_DOWN);
+    check(data == 32'(want), $sformatf("TIMEBASE 0x%08x five cycles after the trigger", data));
     repeat (periods) begin
       wait_trigger(trigger);
       check(trigger == first + 2 * period, $sformatf(
@@ -909,7 +911,7 @@
     wait_settled(trigger);
     for (int a = 0; a < AXES; a++) begin
       apb_read(axis_reg(a, TB_REG_STEP_COUNT), data, 0);
-      check(data >= periods - 1, $sformatf("axis %0d committed %0d steps", a, data));
+      check(data >= periods, $sformatf("axis %0d committed %0d steps", a, data));
       apb_read(axis_reg(a, TB_REG_COMPARE_AB), data, 0);
       check(data[15:0] <= period && data[31:16] <= period, "compare above PERIOD");
     end
@@ -917,12 +919,14 @@
 
   task automatic test_period_256();
     max_cycles = 40_000;
-    period_run(256, 20);
+    period_run(256, 20, 256);
   endtask
 
   task automatic test_period_65535();
-    max_cycles = 600_000;
-    period_run(65535, 3);
+    // an early trigger count puts the first trigger soon after the restart,
+    // so that one whole period fits the simulator's time limit
+    max_cycles = 160_000;
+    period_run(65535, 1, 256);
   endtask
 
   task automatic dead_time_run(int period, int dead_time, int magnitude);
@@ -1150,7 +1154,7 @@
     schedule_sample(cycle + 2, 1, 30000);
     @(posedge clk);
     @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n <= #1 1'b1;
     wait_cycles(10);
     expect_sample_status(32'h0, "sample in the first cycle");
 
@@ -1160,7 +1164,7 @@
     @(negedge clk);
     schedule_sample(cycle + 1, 15, 1);
     @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n <= #1 1'b1;
     wait_cycles(10);
     expect_sample_status(32'h1, "unmapped channel in the first cycle");
 
@@ -1171,7 +1175,7 @@
     schedule_sample(cycle + 1, 15, 1);
     schedule_sample(cycle + 2, 14, 1);
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n <= #1 1'b1;
     wait_cycles(10);
     expect_sample_status(32'h0, "samples in reset");
   endtask

@@ -29,7 +29,7 @@
       for (int a = 0; a < AXES; a++) set_angle(a, 4000 * k + 1000 * a);
       wait_trigger(trigger);
 
-      // the measured axis first, the others well later its issue
+      // the measured axis first, the others well after its issue
       at          = trigger + 1 + 7 * (k / AXES);
       last[first] = send_phases(first, at, 50, -20, -30);
       at          = last[first] + 20;

@@ -51,7 +51,7 @@
     apb_write(TB_REG_SAMPLE_WINDOW, 32'd384, 0);
 
     // running with gates, then the ADC stops: every window times out and
-    // the axes trip later BAD_LIMIT of them
+    // the axes trip after BAD_LIMIT of them
     closed_loop_start(256, -1, 0.5, 8, 384);
     wait_triggers(6);
     @(negedge clk);
@@ -180,7 +180,7 @@
   endtask
 
   // ==========================================================================
-  // FR-4: a stray sample earlier the trigger stays out of the window
+  // FR-4: a stray sample before the trigger stays out of the window
   // ==========================================================================
   task automatic fresh_set_with_stray(longint stray_at, output longint trigger);
     logic [31:0] data;

@@ -28,7 +28,7 @@
   endtask
 
   // Closed loop with every axis's gates switching, and the cycle in the
-  // middle of a PWM period later the steps
+  // middle of a PWM period after the steps
   task automatic running_with_gates(output longint quiet);
     longint trigger;
     closed_loop_start(256);
@@ -257,7 +257,7 @@
     expect_fault_record(0, 1 << TB_CAUSE_DRIVER_FAULT, read_now(axis_reg(0, TB_REG_STEP_COUNT)),
                         "re-trip into an empty record");
 
-    // gone later the synchronizer
+    // gone after the synchronizer
     set_fault(0, 1'b1);
     wait_cycles(4);
     apb_write(TB_REG_TRIP_CTRL, 32'(all_axes() << TB_TRIP_CLEAR), 0);
@@ -285,6 +285,76 @@
   endtask
 
   // ==========================================================================
+  // Events in one cycle
+  // ==========================================================================
+  task automatic test_events_in_one_cycle();
+    longint      trigger;
+    longint      issue;
+    longint      at;
+    logic [31:0] data;
+
+    max_cycles = 40_000;
+    open_loop_start(256, 256, 8, -1, 1'b0);
+    write_axis_cfg(0, axis_cfg_reset());
+
+    // a write clearing ENABLE in the start trigger cycle: no start
+    set_ctrl(0, 1'b1);
+    wait_trigger(trigger);
+    wait_settled(trigger);
+    set_ctrl(0, 1'b0);
+    set_ctrl(0, 1'b1);
+    trigger += 2 * 256;
+    apb_write_at(trigger, axis_reg(0, TB_REG_CTRL), 32'h0, 0);
+    apb_expect(axis_reg(0, TB_REG_STATUS), 32'h0, "start with a disable", 32'h0000_0001);
+
+    // IRQ_STATUS cleared in the cycle a commit sets it: stays set
+    set_ctrl(0, 1'b1);
+    one_window(0, trigger);
+    issue = trigger + ISSUE_AFTER_TRIGGER;
+    apb_write(TB_REG_IRQ_STATUS, 32'h1F, 0);
+    apb_write_at(issue + STEP_LATENCY - 1, TB_REG_IRQ_STATUS, 32'(1 << TB_IRQ_STEP_DONE), 0);
+    apb_expect(TB_REG_IRQ_STATUS, 32'(1 << TB_IRQ_STEP_DONE), "W1C with a commit",
+               32'(1 << TB_IRQ_STEP_DONE));
+    apb_write(TB_REG_IRQ_STATUS, 32'(1 << TB_IRQ_STEP_DONE), 0);
+    apb_expect(TB_REG_IRQ_STATUS, 32'h0, "W1C alone", 32'(1 << TB_IRQ_STEP_DONE));
+
+    // a stop in the valley cycle wins over the load, so the next run waits
+    // for a commit of its own
+    set_ctrl(0, 1'b0);
+    set_ctrl(0, 1'b1);
+    one_window(0, trigger);
+    apb_write_at(trigger + 256, axis_reg(0, TB_REG_CTRL), 32'h0, 0);
+    set_ctrl(0, 1'b1);
+    repeat (2) begin
+      wait_trigger(trigger);
+      while (cycle < trigger + 2 * 256 - 8) begin
+        check(gate[0] === '0, "gates on in a run without a commit");
+        @(negedge clk);
+      end
+      apb_read(axis_reg(0, TB_REG_STATUS), data, 0);
+      check(data[TB_STATUS_STARTED] == 1'b0, "started by the pending step of an earlier run");
+    end
+    set_ctrl(0, 1'b0);
+
+    // FAULT_RECORD cleared in the cycle of a new trip: the new trip is kept
+    apb_write(TB_REG_TRIP_CTRL, 32'h1, 0);
+    apb_write(TB_REG_TRIP_CTRL, 32'(1 << TB_TRIP_CLEAR), 0);
+    expect_fault_record(0, 1 << TB_CAUSE_SOFTWARE, read_now(axis_reg(0, TB_REG_STEP_COUNT)),
+                        "first trip");
+    @(negedge clk);
+    at = cycle + 4;
+    fork
+      apb_write_at(at, TB_REG_FAULT_RECORD, TB_FAULT_CLEAR, 0);
+      begin
+        wait_until(at - 1);
+        system_trip_pulse(1);
+      end
+    join
+    expect_fault_record(0, 1 << TB_CAUSE_SYSTEM, read_now(axis_reg(0, TB_REG_STEP_COUNT)),
+                        "clear with a trip");
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   `BYA_FOC_TEST(trip_overcurrent)
@@ -293,3 +363,4 @@
   `BYA_FOC_TEST(trip_software)
   `BYA_FOC_TEST(trip_clear_cause_gone)
   `BYA_FOC_TEST(trip_clear_cause_present)
+  `BYA_FOC_TEST(events_in_one_cycle)

@@ -234,7 +234,6 @@ module bya_foc_tb;
   longint            step_done_count  [AXES];
   longint            last_done_cycle  [AXES];
   longint            trigger_count;
-  longint            last_trigger_cycle;
   tb_step_t          step_log         [$];
   logic       [63:0] digest = 64'hCBF2_9CE4_8422_2325;
   logic      [255:0] last_outputs = '0;
@@ -435,10 +434,7 @@ module bya_foc_tb;
       else sb_reads++;
       if (apb.pslverr === 1'b1) sb_slverr++;
     end
-    if (adc_trigger === 1'b1) begin
-      trigger_count++;
-      last_trigger_cycle = cycle;
-    end
+    if (adc_trigger === 1'b1) trigger_count++;
     for (int a = 0; a < AXES; a++) begin
       if (step_done[a] === 1'b1) begin
         step_done_count[a]++;

@@ -563,8 +563,8 @@
   endtask
 
   task automatic test_bad_limit_trip();
-    longint trigger;
-    window_kind_e kinds [$];
+    longint       trigger;
+    window_kind_e kinds   [$];
 
     max_cycles = 120_000;
     open_loop_start(256, 0, 8, -1, 1'b0);
@@ -614,7 +614,6 @@
 
   task automatic test_stray_and_late_samples();
     longint      trigger;
-    longint      last;
     logic [31:0] earlier;
     logic [31:0] data;
 
@@ -638,11 +637,11 @@
     // in the trigger cycle itself
     wait_trigger(trigger);
     schedule_sample(trigger + 2 * 256, 0, 7);
-    last = send_zero_sets(all_axes(), trigger + 1);
+    void'(send_zero_sets(all_axes(), trigger + 1));
     wait_settled(trigger);
     expect_sample_status(32'h0, "window samples");
     wait_trigger(trigger);
-    last = send_zero_sets(all_axes(), trigger + 1);
+    void'(send_zero_sets(all_axes(), trigger + 1));
     wait_settled(trigger);
     expect_sample_status(32'h1, "sample in the trigger cycle");
 
@@ -678,7 +677,7 @@
 
     // samples of the stopped axes are ignored while axis 0 runs
     wait_trigger(trigger);
-    last = send_zero_sets(all_axes(), trigger + 1);
+    void'(send_zero_sets(all_axes(), trigger + 1));
     wait_settled(trigger);
     expect_sample_status(32'h0, "samples of disabled axes");
     apb_read(axis_reg(0, TB_REG_BAD_COUNT), data, 0);

@@ -189,6 +189,7 @@
     expect_fault_record(axis, 1 << TB_CAUSE_SOFTWARE, steps, "software trip");
 
     // several axes in one write: the record takes the lowest
+    apb_write(TB_REG_TRIP_CTRL, 32'(all_axes() << TB_TRIP_CLEAR), 0);
     apb_write(TB_REG_FAULT_RECORD, TB_FAULT_CLEAR, 0);
     apb_write(TB_REG_TRIP_CTRL, 32'(all_axes()), 0);
     for (int a = 0; a < AXES; a++) expect_tripped(a, 1 << TB_CAUSE_SOFTWARE, "every axis");

@@ -798,7 +798,7 @@ module bya_foc_tb;
   function automatic void measure(string name, longint value, longint target, bit at_most = 1'b1);
     bit ok;
     ok = at_most ? value <= target : value == target;
-    $display("MEASURE %s axes=%0d value=%0d target=%s%0d %s", name, AXES, value,
+    $display("MEASURE %s axes=%0d value=%0d target%s%0d %s", name, AXES, value,
              at_most ? "<=" : "==", target, ok ? "PASS" : "FAIL");
     if (!ok) tb_error($sformatf("%s is %0d, target %0d", name, value, target));
   endfunction

@@ -23,8 +23,9 @@ module bya_foc_tb;
   // Motor models take one Euler step per this many cycles
   localparam int MOTOR_STEP = 4;
 
-  // The scoreboard stops the test at this many mismatches
-  localparam int MISMATCH_LIMIT = 20;
+  // The scoreboard stops the test at this many mismatches, unless
+  // +MISMATCH_LIMIT= asks for more while a failure is looked into
+  int mismatch_limit = 20;
 
   // ==========================================================================
   // Clock, reset and cycle count
@@ -237,13 +238,12 @@ module bya_foc_tb;
   longint            step_done_count  [AXES];
   longint            last_done_cycle  [AXES];
   longint            trigger_count;
-  longint            last_trigger_cycle;
   tb_step_t          step_log         [$];
   logic       [63:0] digest = 64'hCBF2_9CE4_8422_2325;
   logic      [255:0] last_outputs = '0;
 
   function automatic void sb_error(string port, string want, string seen);
-    if (sb_errors < MISMATCH_LIMIT) begin
+    if (sb_errors < mismatch_limit) begin
       $display("ERROR: scoreboard: cycle %0d (model cycle %0d) port %s expected %s seen %s", cycle,
                model.cycle, port, want, seen);
     end
@@ -407,12 +407,28 @@ module bya_foc_tb;
     end
   endfunction
 
+  // +TRACE_FROM= and +TRACE_TO= print every cycle in between
+  longint trace_from = -1;
+  longint trace_to = -1;
+
+  function automatic void trace_cycle(tb_out_t want);
+    string line;
+    line = $sformatf("TRACE %0d count %0d trigger %b", cycle, model.timebase(), adc_trigger);
+    for (int a = 0; a < AXES; a++) begin
+      line = {line, $sformatf(" | %0d: gate %b/%b run %b start %b trip %b done %b", a, gate[a],
+                              want.gate[a], model.running(a), model.started(a), model.tripped(a),
+                              step_done[a])};
+    end
+    $display("%s", line);
+  endfunction
+
   function automatic void scoreboard_cycle();
     tb_in_t  in;
     tb_out_t want;
 
     in   = collect_inputs();
     want = model.eval(in);
+    if (cycle >= trace_from && cycle <= trace_to) trace_cycle(want);
     sb_cycles++;
     compare_outputs(in, want);
     digest_outputs(in);
@@ -422,10 +438,7 @@ module bya_foc_tb;
       else sb_reads++;
       if (apb.pslverr === 1'b1) sb_slverr++;
     end
-    if (adc_trigger === 1'b1) begin
-      trigger_count++;
-      last_trigger_cycle = cycle;
-    end
+    if (adc_trigger === 1'b1) trigger_count++;
     for (int a = 0; a < AXES; a++) begin
       if (step_done[a] === 1'b1) begin
         step_done_count[a]++;
@@ -438,7 +451,7 @@ module bya_foc_tb;
     take_steps();
   endfunction
 
-  // First cycle later the last reset, in testbench cycles
+  // First cycle after the last reset, in testbench cycles
   longint cycle0;
 
   function automatic void reset_cycle(bit in_first_cycle = 1'b0);
@@ -474,7 +487,7 @@ module bya_foc_tb;
         if (model_live) scoreboard_cycle();
       end
       plant_cycle();
-      if (sb_errors >= MISMATCH_LIMIT) begin
+      if (sb_errors >= mismatch_limit) begin
         $display("ERROR: scoreboard: stopping after %0d mismatches", sb_errors);
         finish_test();
       end
@@ -622,10 +635,11 @@ module bya_foc_tb;
 
   // Closed loop on every axis in the mask at a PWM period, motors turning
   task automatic closed_loop_start(int period = 256, int mask = -1, real speed = 0.5,
-                                   int dead_time = 8, int window = 0);
+                                   int dead_time = 8, int window = 0, int trigger_count = -1);
     if (mask < 0) mask = all_axes();
     if (window == 0) window = (2 * period - 128 < 256) ? 2 * period - 128 : 256;
-    set_timebase(period, dead_time, period, window);
+    if (trigger_count < 0) trigger_count = period;
+    set_timebase(period, dead_time, trigger_count, window);
     @(negedge clk);
     for (int a = 0; a < AXES; a++) begin
       if (mask[a]) begin
@@ -728,16 +742,18 @@ module bya_foc_tb;
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // Asserted a little later a rising edge, released at a rising edge
+  // Asserted a little after a rising edge. Released a nanosecond after a
+  // rising edge, as the flop of a reset synchronizer would release it, so
+  // that no process sees the release at the edge itself.
   task automatic apply_reset(int hold = 2, real delay = 3.0);
     @(posedge clk);
     #(delay) rst_n = 1'b0;
     repeat (hold) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n <= #1 1'b1;
     @(negedge clk);
   endtask
 
-  // The access phase of this access falls in the first cycle later reset
+  // The access phase of this access falls in the first cycle after reset
   task automatic apply_reset_access(int hold, logic [11:0] addr, logic write, logic [31:0] data,
                                     output logic [31:0] rdata, output logic slverr);
     @(posedge clk);
@@ -750,7 +766,7 @@ module bya_foc_tb;
     apb.pwdata  <= data;
     apb.pstrb   <= 4'hF;
     @(posedge clk);
-    rst_n       <= 1'b1;
+    rst_n       <= #1 1'b1;
     apb.penable <= 1'b1;
     @(negedge clk);
     rdata = apb.prdata;
@@ -782,12 +798,12 @@ module bya_foc_tb;
   function automatic void measure(string name, longint value, longint target, bit at_most = 1'b1);
     bit ok;
     ok = at_most ? value <= target : value == target;
-    $display("MEASURE %s axes=%0d value=%0d target=%s%0d %s", name, AXES, value,
+    $display("MEASURE %s axes=%0d value=%0d target%s%0d %s", name, AXES, value,
              at_most ? "<=" : "==", target, ok ? "PASS" : "FAIL");
     if (!ok) tb_error($sformatf("%s is %0d, target %0d", name, value, target));
   endfunction
 
-  // Cycles from `from` to the first cycle later which every gate of the axis
+  // Cycles from `from` to the first cycle after which every gate of the axis
   // stays off for `quiet` cycles, so a dead-time gap is not taken for the trip
   task automatic gates_off_after(int axis, longint from, int limit, output longint latency,
                                  input int quiet = 24);
@@ -871,6 +887,9 @@ module bya_foc_tb;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("MISMATCH_LIMIT=%d", mismatch_limit));
+    void'($value$plusargs("TRACE_FROM=%d", trace_from));
+    void'($value$plusargs("TRACE_TO=%d", trace_to));
     void'($urandom(seed));
     rng        = new(seed);
     model      = new(AXES);
@@ -886,7 +905,7 @@ module bya_foc_tb;
     plant_build();
 
     repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n <= #1 1'b1;
     @(negedge clk);
 
     test_go = 1'b1;

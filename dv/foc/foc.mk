@@ -107,8 +107,46 @@ test-foc-sim: $(FOC_TESTS)
 	for axes in $(FOC_TEST_AXES); do cat $(BUILD)/logs/foc_a$${axes}_sim.summary; done; \
 	exit $$rc
 
+# ----------------------------------------------------------------------------
+# Unit benches and the model's self-test
+# ----------------------------------------------------------------------------
+# Each bench builds from a file list of its own, which names the RTL it needs
+FOC_BENCHES        := cordic pwm model
+FOC_BENCH_F_cordic := dv/foc/unit/cordic/tb.f
+FOC_BENCH_F_pwm    := dv/foc/unit/pwm/tb.f
+FOC_BENCH_F_model  := dv/foc/tb/bya_foc_ref_selftest.f
+FOC_BENCH_TOP_cordic := bya_foc_cordic_tb
+FOC_BENCH_TOP_pwm    := bya_foc_pwm_tb
+FOC_BENCH_TOP_model  := bya_foc_ref_selftest
+FOC_BENCH_LIST_cordic := dv/foc/unit/cordic/tests.list
+FOC_BENCH_LIST_pwm    := dv/foc/unit/pwm/tests.list
+FOC_BENCH_LIST_model  := dv/foc/selftest.list
+
+.PHONY: test-foc-units $(FOC_BENCHES:%=test-foc-build-%) $(FOC_BENCHES:%=test-foc-vl-%) \
+        $(FOC_BENCHES:%=test-foc-sim-%)
+
+$(FOC_BENCHES:%=test-foc-build-%): test-foc-build-%:
+	@mkdir -p $(FOC_VL_DIR)
+	@echo "$(VERILATOR) controller bench $*"
+	@$(VERILATOR) $(VL_BUILD_FLAGS) --Mdir $(FOC_VL_DIR)/$* -o V$(FOC_BENCH_TOP_$*) \
+	  --top-module $(FOC_BENCH_TOP_$*) -f $(FOC_BENCH_F_$*) \
+	  > $(FOC_VL_DIR)/$*.log 2>&1 || { tail -40 $(FOC_VL_DIR)/$*.log; exit 1; }
+
+$(FOC_BENCHES:%=test-foc-vl-%): test-foc-vl-%: test-foc-build-%
+	@dv/scripts/run_tests.sh foc-$*-verilator $(FOC_BENCH_LIST_$*) $(FOC_KNOWN) \
+	  $(BUILD)/logs/foc_$*_vl $(FOC_JOBS) \
+	  "$(FOC_VL_DIR)/$*/V$(FOC_BENCH_TOP_$*) +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)"
+
+$(FOC_BENCHES:%=test-foc-sim-%): test-foc-sim-%:
+	@dv/scripts/run_tests.sh foc-$*-$(SIM_NAME) $(FOC_BENCH_LIST_$*) $(FOC_KNOWN) \
+	  $(BUILD)/logs/foc_$*_sim $(FOC_JOBS) \
+	  "$(call SIM_RUN,$(FOC_BENCH_TOP_$*),{seed}) -f $(FOC_BENCH_F_$*) +TEST={test} +SEED={seed}"
+
+test-foc-units: $(FOC_BENCHES:%=test-foc-vl-%) $(FOC_BENCHES:%=test-foc-sim-%)
+
 test-foc:
 	@rc=0; \
 	$(MAKE) --no-print-directory test-foc-vl || rc=1; \
 	$(MAKE) --no-print-directory test-foc-sim || rc=1; \
+	$(MAKE) --no-print-directory test-foc-units || rc=1; \
 	exit $$rc

@@ -507,6 +507,25 @@ module bya_voter_tb;
   // ==========================================================================
   // Tests
   // ==========================================================================
+  // Every test runs in a process of its own, started by name. Verilator
+  // inlines each task into its caller, and one process that called every
+  // test took the C++ compiler minutes to build.
+  bit          test_go;
+  bit          test_ended;
+  int unsigned test_matches;
+
+`define BYA_VOTER_TEST_IF(MATCH, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (MATCH) begin \
+      test_matches++; \
+      CALL; \
+      test_ended = 1'b1; \
+    end \
+  end
+
+`define BYA_VOTER_TEST(NAME, CALL) `BYA_VOTER_TEST_IF(test_name == NAME, CALL)
+
   `include "bya_voter_tests_directed.svh"
   `include "bya_voter_tests_random.svh"
   `include "bya_voter_tests_measure.svh"
@@ -538,15 +557,6 @@ module bya_voter_tb;
     end
   end
 
-  task automatic run_test(string name);
-    bit found;
-    run_directed(name, found);
-    if (!found) run_random(name, found);
-    if (!found) run_measure(name, found);
-    if (!found) run_cover(name, found);
-    if (!found) tb_error($sformatf("no test named %s", name));
-  endtask
-
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "directed_smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -563,7 +573,10 @@ module bya_voter_tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    run_test(test_name);
+    test_go = 1'b1;
+    #1;
+    if (test_matches == 0) tb_error($sformatf("no test named %s", test_name));
+    else wait (test_ended);
 
     // Let a frame in flight finish under the scoreboard
     wait_cycles(2 * (GROUPS + FRAME_EXTRA + 2));

@@ -50,12 +50,6 @@
   endtask
 
   // ==========================================================================
-  // Dispatch
+  // Tests
   // ==========================================================================
-  task automatic run_cover(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "cover_usable_counts": test_cover_usable_counts();
-      default:               found = 1'b0;
-    endcase
-  endtask
+  `BYA_VOTER_TEST("cover_usable_counts", test_cover_usable_counts())

@@ -1564,50 +1564,44 @@
   endtask
 
   // ==========================================================================
-  // Selection
+  // Tests
   // ==========================================================================
-  task automatic run_directed(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "directed_smoke":                  test_directed_smoke();
-      "vote_three":                      test_vote_three();
-      "vote_two":                        test_vote_two();
-      "vote_one_none":                   test_vote_one_none();
-      "extreme_samples":                 test_extreme_samples();
-      "dev_limit_edges":                 test_dev_limit_edges();
-      "drift_shift_limits":              test_drift_shift_limits();
-      "timeout_edges":                   test_timeout_edges();
-      "range_edges":                     test_range_edges();
-      "sample_tick_edges":               test_sample_tick_edges();
-      "clear_unlatched":                 test_clear_unlatched();
-      "period_below_count":              test_period_below_count();
-      "persist_limits":                  test_persist_limits();
-      "latch_both_causes":               test_latch_both_causes();
-      "latch_two_channels":              test_latch_two_channels();
-      "clear_readmission":               test_clear_readmission();
-      "clear_in_tick_cycle":             test_clear_in_tick_cycle();
-      "clear_and_latch_one_frame":       test_clear_and_latch_one_frame();
-      "config_mid_frame":                test_config_mid_frame();
-      "tick_internal":                   test_tick_internal();
-      "tick_switch":                     test_tick_switch();
-      "overrun":                         test_overrun();
-      "groups_disabled":                 test_groups_disabled();
-      "group_enable_running":            test_group_enable_running();
-      "disable_mid_frame":               test_disable_mid_frame();
-      "reset_alone":                     test_reset_alone();
-      "reset_mid_frame":                 test_reset_mid_frame();
-      "reset_first_cycle":               test_reset_first_cycle();
-      "apb_errors":                      test_apb_errors();
-      "w1c_same_cycle":                  test_w1c_same_cycle();
-      "fault_clear_and_latch":           test_fault_clear_and_latch();
-      "irq_output":                      test_irq_output();
-      "vr1_disabled_group_bubble":       test_vr1_disabled_group_bubble();
-      "vr2_drift_full_precision":        test_vr2_drift_full_precision();
-      "vr3_two_channel_exact_deviation": test_vr3_two_channel_exact_deviation();
-      "vr4_sync_in_done_cycle":          test_vr4_sync_in_done_cycle();
-      "vr5_drift_wide_difference":       test_vr5_drift_wide_difference();
-      "vr6_record_age_ctrl":             test_vr6_record_age_ctrl();
-      "vr6_frame_period_max":            test_vr6_frame_period_max();
-      default:                           found = 1'b0;
-    endcase
-  endtask
+  `BYA_VOTER_TEST("directed_smoke",                  test_directed_smoke())
+  `BYA_VOTER_TEST("vote_three",                      test_vote_three())
+  `BYA_VOTER_TEST("vote_two",                        test_vote_two())
+  `BYA_VOTER_TEST("vote_one_none",                   test_vote_one_none())
+  `BYA_VOTER_TEST("extreme_samples",                 test_extreme_samples())
+  `BYA_VOTER_TEST("dev_limit_edges",                 test_dev_limit_edges())
+  `BYA_VOTER_TEST("drift_shift_limits",              test_drift_shift_limits())
+  `BYA_VOTER_TEST("timeout_edges",                   test_timeout_edges())
+  `BYA_VOTER_TEST("range_edges",                     test_range_edges())
+  `BYA_VOTER_TEST("sample_tick_edges",               test_sample_tick_edges())
+  `BYA_VOTER_TEST("clear_unlatched",                 test_clear_unlatched())
+  `BYA_VOTER_TEST("period_below_count",              test_period_below_count())
+  `BYA_VOTER_TEST("persist_limits",                  test_persist_limits())
+  `BYA_VOTER_TEST("latch_both_causes",               test_latch_both_causes())
+  `BYA_VOTER_TEST("latch_two_channels",              test_latch_two_channels())
+  `BYA_VOTER_TEST("clear_readmission",               test_clear_readmission())
+  `BYA_VOTER_TEST("clear_in_tick_cycle",             test_clear_in_tick_cycle())
+  `BYA_VOTER_TEST("clear_and_latch_one_frame",       test_clear_and_latch_one_frame())
+  `BYA_VOTER_TEST("config_mid_frame",                test_config_mid_frame())
+  `BYA_VOTER_TEST("tick_internal",                   test_tick_internal())
+  `BYA_VOTER_TEST("tick_switch",                     test_tick_switch())
+  `BYA_VOTER_TEST("overrun",                         test_overrun())
+  `BYA_VOTER_TEST("groups_disabled",                 test_groups_disabled())
+  `BYA_VOTER_TEST("group_enable_running",            test_group_enable_running())
+  `BYA_VOTER_TEST("disable_mid_frame",               test_disable_mid_frame())
+  `BYA_VOTER_TEST("reset_alone",                     test_reset_alone())
+  `BYA_VOTER_TEST("reset_mid_frame",                 test_reset_mid_frame())
+  `BYA_VOTER_TEST("reset_first_cycle",               test_reset_first_cycle())
+  `BYA_VOTER_TEST("apb_errors",                      test_apb_errors())
+  `BYA_VOTER_TEST("w1c_same_cycle",                  test_w1c_same_cycle())
+  `BYA_VOTER_TEST("fault_clear_and_latch",           test_fault_clear_and_latch())
+  `BYA_VOTER_TEST("irq_output",                      test_irq_output())
+  `BYA_VOTER_TEST("vr1_disabled_group_bubble",       test_vr1_disabled_group_bubble())
+  `BYA_VOTER_TEST("vr2_drift_full_precision",        test_vr2_drift_full_precision())
+  `BYA_VOTER_TEST("vr3_two_channel_exact_deviation", test_vr3_two_channel_exact_deviation())
+  `BYA_VOTER_TEST("vr4_sync_in_done_cycle",          test_vr4_sync_in_done_cycle())
+  `BYA_VOTER_TEST("vr5_drift_wide_difference",       test_vr5_drift_wide_difference())
+  `BYA_VOTER_TEST("vr6_record_age_ctrl",             test_vr6_record_age_ctrl())
+  `BYA_VOTER_TEST("vr6_frame_period_max",            test_vr6_frame_period_max())

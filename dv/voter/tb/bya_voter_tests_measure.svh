@@ -85,13 +85,7 @@
   endtask
 
   // ==========================================================================
-  // Selection
+  // Tests
   // ==========================================================================
-  task automatic run_measure(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "measure_latency": test_measure_latency();
-      "measure_period":  test_measure_period();
-      default:           found = 1'b0;
-    endcase
-  endtask
+  `BYA_VOTER_TEST("measure_latency", test_measure_latency())
+  `BYA_VOTER_TEST("measure_period",  test_measure_period())

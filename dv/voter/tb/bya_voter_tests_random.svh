@@ -358,10 +358,9 @@
   endtask
 
   // ==========================================================================
-  // Selection
+  // Profiles by test name
   // ==========================================================================
-  task automatic run_random(input string name, output bit found);
-    found   = 1'b1;
+  function automatic bit random_profile(string name);
     profile = profile_default();
     case (name)
       "random_vote": ;
@@ -400,7 +399,12 @@
         profile.switch_source = 1'b1;
         profile.reset_rate    = 1;
       end
-      default: found = 1'b0;
+      default: return 1'b0;
     endcase
-    if (found) random_run();
-  endtask
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  `BYA_VOTER_TEST_IF(random_profile(test_name), random_run())

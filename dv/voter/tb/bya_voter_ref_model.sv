@@ -3,7 +3,9 @@
 // ============================================================================
 
 package bya_voter_ref_pkg;
-  import bya_voter_pkg::*;
+  import bya_voter_pkg::bya_voter_sample_t;
+  import bya_voter_pkg::bya_voter_result_t;
+  import bya_voter_tb_pkg::*;
 
   localparam int AGE_MAX = (1 << AGE_W) - 1;
   localparam logic [31:0] FAULT_CLEAR = 32'h8000_0000;
@@ -49,10 +51,10 @@ package bya_voter_ref_pkg;
     // Shadowed registers and their shadows
     logic              [              31:0] chan_enable;
     logic              [              31:0] group_enable;
-    bya_voter_gcfg_t                        gcfg                [        GROUPS_MAX];
+    group_cfg_t                             gcfg                [        GROUPS_MAX];
     logic              [              31:0] chan_enable_shadow;
     logic              [              31:0] group_enable_shadow;
-    bya_voter_gcfg_t                        gcfg_shadow         [        GROUPS_MAX];
+    group_cfg_t                             gcfg_shadow         [        GROUPS_MAX];
 
     // Channel state
     bit                                     latched             [      CHANNELS_MAX];
@@ -177,8 +179,8 @@ package bya_voter_ref_pkg;
       chan_enable_shadow  = chan_enable;
       group_enable_shadow = group_enable;
       for (int g = 0; g < GROUPS_MAX; g++) begin
-        gcfg[g]        = GCFG_RESET;
-        gcfg_shadow[g] = GCFG_RESET;
+        gcfg[g]        = GROUP_RESET;
+        gcfg_shadow[g] = GROUP_RESET;
         result[g]      = '0;
       end
       pending_clear      = '0;
@@ -214,7 +216,7 @@ package bya_voter_ref_pkg;
     // Outputs of the current cycle
     // ========================================================================
     function bit frame_done();
-      return frame_step == groups + FRAME_EXTRA;
+      return frame_step == groups + DONE_DELAY;
     endfunction
 
     function bit busy();
@@ -320,7 +322,7 @@ package bya_voter_ref_pkg;
       return R_NONE;
     endfunction
 
-    function logic [31:0] gcfg_word(bya_voter_gcfg_t cfg);
+    function logic [31:0] gcfg_word(group_cfg_t cfg);
       logic [31:0] word;
       word                              = '0;
       word[GCFG_PERSIST_LSB+:PERSIST_W] = cfg.persist;
@@ -368,7 +370,8 @@ package bya_voter_ref_pkg;
       ))
         R_ID:            return VOTER_ID;
         R_VERSION:       return VOTER_VERSION;
-        R_CONFIG:        return (32'(channels) << 8) | 32'(groups);
+        R_CONFIG:        return (32'(channels) << CONFIG_CHANNELS_LSB) |
+                                (32'(groups) << CONFIG_GROUPS_LSB);
         R_CTRL:          return {30'd0, tick_external, enable};
         R_STATUS:        return {30'd0, fail, busy()};
         R_FRAME_PERIOD:  return 32'(frame_period);
@@ -422,7 +425,7 @@ package bya_voter_ref_pkg;
       if (which == R_NONE || strb != '1) return 1'b1;
       case (which)
         R_CTRL:         return data[31:2] != '0;
-        R_FRAME_PERIOD: return data > 32'h00FF_FFFF || data < 32'd31;
+        R_FRAME_PERIOD: return data > PERIOD_REG_MAX || data < PERIOD_REG_MIN;
         R_PRESCALE:     return data[31:PRESCALE_W] != '0;
         R_CHAN_ENABLE:  return (data & ~channel_mask()) != '0;
         R_GROUP_ENABLE: return (data & ~group_mask()) != '0;
@@ -454,7 +457,7 @@ package bya_voter_ref_pkg;
     // ========================================================================
     function void vote_group(int unsigned g, ref bya_voter_sample_t snap_value[CHANNELS_MAX],
                              ref bit snap_error[CHANNELS_MAX], ref int snap_age[CHANNELS_MAX]);
-      bya_voter_gcfg_t cfg;
+      group_cfg_t cfg;
       group_work_t     w;
       bit              usable   [GROUP_CHANNELS];
       bit              disagree [GROUP_CHANNELS];
@@ -719,13 +722,15 @@ package bya_voter_ref_pkg;
       sticky_clear_now = sticky_clear;
 
       // Commits of the frame in flight
+      // Step s works out cycle T + s, and what it changes holds from the next
+      // cycle, so a change due in T + n is made at step n - 1.
       fault_taken      = 1'b0;
       next_frame_step  = 0;
       if (frame_step != 0) begin
         int g;
-        g = int'(frame_step) - int'(COMMIT_LEAD);
+        g = int'(frame_step) - int'(COMMIT_DELAY - 1);
         if (g >= 0 && g < int'(groups) && work[g].enabled) commit_group(g, irq_set, fault_clear);
-        if (frame_step == groups + FRAME_EXTRA - 1) begin
+        if (frame_step == groups + DONE_DELAY - 1) begin
           for (int k = 0; k < groups; k++) result[k] = work[k].result;
           fail = work_fail;
           frame_count++;
@@ -733,7 +738,7 @@ package bya_voter_ref_pkg;
           irq_set[IRQ_FRAME_DONE] = 1'b1;
           if (work_fail) irq_set[IRQ_GROUP_FAIL] = 1'b1;
         end
-        if (frame_step < groups + FRAME_EXTRA) next_frame_step = frame_step + 1;
+        if (frame_step < groups + DONE_DELAY) next_frame_step = frame_step + 1;
       end
 
       // Fault record clear, unless a latch-out above took the record

@@ -9,7 +9,8 @@
 `endif
 
 module bya_voter_tb;
-  import bya_voter_pkg::*;
+  import bya_voter_pkg::bya_voter_sample_t;
+  import bya_voter_pkg::bya_voter_result_t;
   import bya_apb_pkg::*;
   import bya_voter_tb_pkg::*;
   import bya_voter_ref_pkg::*;
@@ -345,7 +346,7 @@ module bya_voter_tb;
     return REG_CHAN_BASE + 12'(channel * REG_CHAN_STRIDE) + offset;
   endfunction
 
-  task automatic set_group(int unsigned group, bya_voter_gcfg_t cfg);
+  task automatic set_group(int unsigned group, group_cfg_t cfg);
     apb_write(group_reg(group, REG_GROUP_CFG), model.gcfg_word(cfg));
     apb_write(group_reg(group, REG_DEV_LIMIT), 32'(cfg.dev_limit));
     apb_write(group_reg(group, REG_TIMEOUT), 32'(cfg.timeout));
@@ -504,6 +505,12 @@ module bya_voter_tb;
     if (value != expected) tb_error($sformatf("%s is %0d, expected %0d", name, value, expected));
   endfunction
 
+  function automatic void measure_limit(string name, longint value, longint limit);
+    $display("MEASURE %s groups=%0d value=%0d limit=%0d %s", name, GROUPS, value, limit,
+             (value <= limit) ? "PASS" : "FAIL");
+    if (value > limit) tb_error($sformatf("%s is %0d, over the limit of %0d", name, value, limit));
+  endfunction
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -579,7 +586,7 @@ module bya_voter_tb;
     else wait (test_ended);
 
     // Let a frame in flight finish under the scoreboard
-    wait_cycles(2 * (GROUPS + FRAME_EXTRA + 2));
+    wait_cycles(2 * (GROUPS + DONE_DELAY + 2));
     finish_test();
   end
 

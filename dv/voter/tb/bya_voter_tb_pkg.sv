@@ -1,12 +1,186 @@
 // ============================================================================
-// bya_voter_tb_pkg.sv : random source and sensor models of the voter testbench
+// bya_voter_tb_pkg.sv : constants, random source and sensor models
 // ============================================================================
 
 package bya_voter_tb_pkg;
-  import bya_voter_pkg::*;
+  import bya_voter_pkg::bya_voter_sample_t;
+
+  // ==========================================================================
+  // Sizes and formats
+  // ==========================================================================
+  // Kept apart from the design's package, so that a wrong map, field, reset
+  // value or latency in the RTL fails a test instead of moving the expected
+  // values with it.
+  localparam int unsigned GROUPS_MAX     = 8;
+  localparam int unsigned GROUP_CHANNELS = 3;
+  localparam int unsigned CHANNELS_MAX   = GROUPS_MAX * GROUP_CHANNELS;
+  localparam int unsigned CHANNEL_IDX_W  = 5;
+
+  localparam int unsigned SAMPLE_W       = 24;
+  localparam int unsigned DRIFT_FRAC_W   = 16;
+  localparam int unsigned DRIFT_W        = 41;
+  localparam int unsigned LIMIT_W        = 24;
+  localparam int unsigned AGE_W          = 16;
+  localparam int unsigned PRESCALE_W     = 16;
+  localparam int unsigned PERIOD_W       = 24;
+  localparam int unsigned PERSIST_W      = 4;
+  localparam int unsigned SHIFT_W        = 4;
+  localparam int unsigned IRQ_W          = 5;
+
+  localparam int unsigned APB_ADDR_W     = 12;
+  localparam int unsigned APB_DATA_W     = 32;
+  localparam int unsigned APB_STRB_W     = 4;
 
   localparam int SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
   localparam int SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
+
+  // ==========================================================================
+  // Frame timing
+  // ==========================================================================
+  // After an accepted tick in cycle T, group g commits in cycle
+  // T + g + COMMIT_DELAY and frame done is high in T + GROUPS + DONE_DELAY.
+  localparam int unsigned COMMIT_DELAY          = 9;
+  localparam int unsigned DONE_DELAY            = 8;
+  localparam int unsigned LATENCY_TARGET        = 20;
+  localparam int unsigned LATENCY_TARGET_GROUPS = 4;
+  localparam int unsigned PERIOD_REG_MIN        = 31;
+  localparam int unsigned PERIOD_REG_MAX        = 16_777_215;
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+  localparam logic [APB_ADDR_W-1:0] REG_ID            = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION       = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG        = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL          = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS        = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_FRAME_PERIOD  = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_PRESCALE      = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_CHAN_ENABLE   = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_GROUP_ENABLE  = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_CHAN_CLEAR    = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_LATCHED       = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_FRAME_COUNT   = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_OVERRUN_COUNT = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_RECORD  = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_FRAME   = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS    = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE    = 12'h040;
+
+  // Group g at REG_GROUP_BASE + g x REG_GROUP_STRIDE
+  localparam logic [APB_ADDR_W-1:0] REG_GROUP_BASE    = 12'h100;
+  localparam int unsigned           REG_GROUP_STRIDE  = 'h20;
+  localparam logic [APB_ADDR_W-1:0] REG_GROUP_CFG     = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_DEV_LIMIT     = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_TIMEOUT       = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_RANGE_MIN     = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_RANGE_MAX     = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_DRIFT_WARN    = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_DRIFT_LIMIT   = 12'h018;
+
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_BASE   = 12'h200;
+  localparam int unsigned           REG_RESULT_STRIDE = 'h8;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_VALUE  = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_STATUS = 12'h004;
+
+  // Channel c at REG_CHAN_BASE + c x REG_CHAN_STRIDE
+  localparam logic [APB_ADDR_W-1:0] REG_CHAN_BASE     = 12'h400;
+  localparam int unsigned           REG_CHAN_STRIDE   = 'h10;
+  localparam logic [APB_ADDR_W-1:0] REG_CHAN_STATUS   = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_DRIFT_LO      = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_DRIFT_HI      = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_CHAN_SAMPLE   = 12'h00C;
+
+  // ==========================================================================
+  // Fields
+  // ==========================================================================
+  localparam int unsigned CONFIG_GROUPS_LSB   = 0;
+  localparam int unsigned CONFIG_CHANNELS_LSB = 8;
+
+  localparam int unsigned CTRL_ENABLE         = 0;
+  localparam int unsigned CTRL_TICK_SRC       = 1;
+
+  localparam int unsigned STATUS_BUSY         = 0;
+  localparam int unsigned STATUS_FAIL         = 1;
+
+  localparam int unsigned GCFG_PERSIST_LSB    = 0;
+  localparam int unsigned GCFG_SHIFT_LSB      = 4;
+  localparam int unsigned GCFG_SINGLE_OK      = 8;
+
+  localparam int unsigned RSTAT_VALID         = 0;
+  localparam int unsigned RSTAT_DEGRADED      = 1;
+  localparam int unsigned RSTAT_FAIL          = 2;
+  localparam int unsigned RSTAT_USABLE_LSB    = 4;
+  localparam int unsigned RSTAT_DISAGREE_LSB  = 8;
+
+  // CHAN_STATUS, sticky bits [6:0] and read-only state above
+  localparam int unsigned CSTAT_ERROR         = 0;
+  localparam int unsigned CSTAT_STALE         = 1;
+  localparam int unsigned CSTAT_RANGE         = 2;
+  localparam int unsigned CSTAT_DISABLED      = 3;
+  localparam int unsigned CSTAT_LATCHED_OUT   = 4;
+  localparam int unsigned CSTAT_DISAGREE      = 5;
+  localparam int unsigned CSTAT_DRIFT_WARN    = 6;
+  localparam int unsigned CSTAT_STICKY_W      = 7;
+  localparam int unsigned CSTAT_LATCHED       = 8;
+  localparam int unsigned CSTAT_CAUSE_PERSIST = 9;
+  localparam int unsigned CSTAT_CAUSE_DRIFT   = 10;
+  localparam int unsigned CSTAT_PERSIST_LSB   = 12;
+
+  localparam int unsigned FAULT_CHANNEL_LSB   = 0;
+  localparam int unsigned FAULT_CAUSE_PERSIST = 8;
+  localparam int unsigned FAULT_CAUSE_DRIFT   = 9;
+  localparam int unsigned FAULT_VALID         = 31;
+
+  localparam int unsigned IRQ_FRAME_DONE      = 0;
+  localparam int unsigned IRQ_LATCH_OUT       = 1;
+  localparam int unsigned IRQ_DRIFT_WARN      = 2;
+  localparam int unsigned IRQ_GROUP_FAIL      = 3;
+  localparam int unsigned IRQ_OVERRUN         = 4;
+
+  // ==========================================================================
+  // Fixed and reset values
+  // ==========================================================================
+  localparam logic [APB_DATA_W-1:0] VOTER_ID           = 32'h4259_564F;
+  localparam logic [APB_DATA_W-1:0] VOTER_VERSION      = 32'h0001_0000;
+  localparam logic [APB_DATA_W-1:0] FRAME_PERIOD_RESET = 32'd57_499;
+  localparam logic [APB_DATA_W-1:0] PRESCALE_RESET     = 32'd574;
+  localparam logic [APB_DATA_W-1:0] GROUP_CFG_RESET    = 32'h0000_0083;
+  localparam logic [APB_DATA_W-1:0] DEV_LIMIT_RESET    = 32'd64;
+  localparam logic [APB_DATA_W-1:0] TIMEOUT_RESET      = 32'd1000;
+  localparam logic [APB_DATA_W-1:0] RANGE_MIN_RESET    = 32'hFF80_0000;
+  localparam logic [APB_DATA_W-1:0] RANGE_MAX_RESET    = 32'h007F_FFFF;
+  localparam logic [APB_DATA_W-1:0] DRIFT_WARN_RESET   = 32'd32;
+  localparam logic [APB_DATA_W-1:0] DRIFT_LIMIT_RESET  = 32'd128;
+
+  // ==========================================================================
+  // Group configuration
+  // ==========================================================================
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+
+  typedef struct packed {
+    logic [PERSIST_W-1:0] persist;
+    logic [SHIFT_W-1:0]   drift_shift;
+    logic                 single_ok;
+    logic [LIMIT_W-1:0]   dev_limit;
+    logic [AGE_W-1:0]     timeout;
+    sample_t              range_min;
+    sample_t              range_max;
+    logic [LIMIT_W-1:0]   drift_warn;
+    logic [LIMIT_W-1:0]   drift_limit;
+  } group_cfg_t;
+
+  localparam group_cfg_t GROUP_RESET = '{
+      persist:     GROUP_CFG_RESET[GCFG_PERSIST_LSB+:PERSIST_W],
+      drift_shift: GROUP_CFG_RESET[GCFG_SHIFT_LSB+:SHIFT_W],
+      single_ok:   GROUP_CFG_RESET[GCFG_SINGLE_OK],
+      dev_limit:   DEV_LIMIT_RESET[LIMIT_W-1:0],
+      timeout:     TIMEOUT_RESET[AGE_W-1:0],
+      range_min:   RANGE_MIN_RESET[SAMPLE_W-1:0],
+      range_max:   RANGE_MAX_RESET[SAMPLE_W-1:0],
+      drift_warn:  DRIFT_WARN_RESET[LIMIT_W-1:0],
+      drift_limit: DRIFT_LIMIT_RESET[LIMIT_W-1:0]
+  };
 
   // ==========================================================================
   // Random source

@@ -11,14 +11,14 @@
   // with SINGLE_OK. The scoreboard checks every frame against the model.
   task automatic test_cover_usable_counts();
     bya_voter_sensor_t sensor;
-    bya_voter_gcfg_t   cfg;
+    group_cfg_t   cfg;
     logic [31:0]       chan_enable;
     int unsigned       usable;
 
     sensor = sensor_default();
     for (int g = 0; g < GROUPS; g++) set_truth(g, 1000 * (g + 1));
     for (int c = 0; c < CHANNELS; c++) set_sensor(c, sensor);
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.persist = 15;
     for (int g = 0; g < GROUPS; g++) set_group(g, cfg);
     set_ctrl(1'b1, 1'b1);

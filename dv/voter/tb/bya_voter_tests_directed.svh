@@ -3,7 +3,7 @@
 // ============================================================================
 
   localparam logic [31:0] FAULT_CLEAR = 32'h8000_0000;
-  localparam int unsigned FRAME_CYCLES = GROUPS + FRAME_EXTRA;
+  localparam int unsigned FRAME_CYCLES = GROUPS + DONE_DELAY;
   localparam longint DRIFT_ONE = 64'sd65536;
 
   // ==========================================================================
@@ -248,7 +248,7 @@
   // Vote with two usable channels
   // ==========================================================================
   task automatic test_vote_two();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
     set_values(0, 1000, 1004, 0);
@@ -259,7 +259,7 @@
     set_faulty(8, 0);
     set_values(3, 0, -1000, -1003);
     set_faulty(9, 0);
-    cfg = GCFG_RESET;
+    cfg = GROUP_RESET;
     cfg.drift_shift = 0;
     set_group(0, cfg);
     set_group(1, cfg);
@@ -302,10 +302,10 @@
   // Vote with one and with no usable channel
   // ==========================================================================
   task automatic test_vote_one_none();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg = GCFG_RESET;
+    cfg = GROUP_RESET;
     cfg.single_ok = 1'b1;
     set_group(0, cfg);
     set_values(0, 777, 0, 0);
@@ -339,10 +339,10 @@
   // Extreme samples and deviation limits
   // ==========================================================================
   task automatic test_extreme_samples();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.drift_shift = 0;
     cfg.dev_limit   = 24'hFF_FFFF;
     cfg.drift_warn  = 24'hFF_FFFE;
@@ -351,7 +351,7 @@
     set_group(2, cfg);
     cfg.dev_limit = 24'hFF_FFFE;
     set_group(3, cfg);
-    cfg           = GCFG_RESET;
+    cfg           = GROUP_RESET;
     cfg.dev_limit = 0;
     set_group(1, cfg);
 
@@ -381,10 +381,10 @@
 
   // Deviations of exactly plus and minus DEV_LIMIT agree, one more does not
   task automatic test_dev_limit_edges();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg           = GCFG_RESET;
+    cfg           = GROUP_RESET;
     cfg.dev_limit = 24'h7F_FFFF;
     set_group(2, cfg);
     set_values(0, 1000, 1064, 936);
@@ -407,10 +407,10 @@
 
   // DRIFT_SHIFT 0 and 15 with opposite full-range deviations in two frames
   task automatic test_drift_shift_limits();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.dev_limit   = 24'hFF_FFFF;
     cfg.drift_warn  = 24'hFF_FFFF;
     cfg.drift_limit = 24'hFF_FFFF;
@@ -441,12 +441,12 @@
   // Ages move every 100 cycles here, and the tick is placed well away from an
   // age tick, so the snapshot age is the one read from the model just before.
   task automatic test_timeout_edges();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
     int              age;
 
     directed_setup();
     set_prescale(99);
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.timeout = 4;
     set_group(0, cfg);
     cfg.timeout = 5;
@@ -478,10 +478,10 @@
   endtask
 
   task automatic test_range_edges();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg           = GCFG_RESET;
+    cfg           = GROUP_RESET;
     cfg.range_min = -100;
     cfg.range_max = 100;
     set_group(0, cfg);
@@ -521,11 +521,11 @@
   // With an age tick in every cycle, the snapshot age of a channel last
   // sampled in cycle c is T - c
   task automatic test_sample_tick_edges();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
     set_prescale(0);
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.timeout = 1;
     set_group(1, cfg);
     cfg.timeout = 2;
@@ -560,10 +560,10 @@
   // Persistence limits
   // ==========================================================================
   task automatic test_persist_limits();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.persist = 1;
     set_group(0, cfg);
     cfg.persist = 15;
@@ -595,10 +595,10 @@
   // ==========================================================================
   // Channel 0 disagrees by 100 with PERSIST 1 and DRIFT_LIMIT 99
   task automatic test_latch_both_causes();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.persist     = 1;
     cfg.drift_shift = 0;
     cfg.drift_limit = 99;
@@ -616,10 +616,10 @@
 
   // Channels 4 and 5 latch out in one cycle, 4 by drift alone and 5 by both
   task automatic test_latch_two_channels();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.persist     = 1;
     cfg.drift_shift = 0;
     cfg.drift_warn  = 200;
@@ -639,10 +639,10 @@
 
   // Clear of a latched channel and its return to the vote
   task automatic test_clear_readmission();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.persist     = 1;
     cfg.drift_shift = 0;
     cfg.drift_warn  = 200;
@@ -674,10 +674,10 @@
   // A clear of a channel that is not latched still zeroes its estimate and
   // persistence count
   task automatic test_clear_unlatched();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.drift_shift = 1;
     set_group(0, cfg);
     set_values(0, 1010, 1000, 1000);
@@ -697,10 +697,10 @@
 
   // A clear completing in the tick cycle waits for the next tick
   task automatic test_clear_in_tick_cycle();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.persist = 1;
     set_group(1, cfg);
     set_faulty(3, 2000);
@@ -722,10 +722,10 @@
 
   // A clear written during the frame in which the channel latches out
   task automatic test_clear_and_latch_one_frame();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.persist = 1;
     set_group(0, cfg);
     set_faulty(1, 1000);
@@ -887,10 +887,10 @@
   endtask
 
   task automatic test_group_enable_running();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.persist = 2;
     set_group(1, cfg);
     set_faulty(3, 2000);
@@ -937,11 +937,12 @@
   task automatic expect_reset_values();
     expect_word(REG_ID, VOTER_ID, "ID");
     expect_word(REG_VERSION, VOTER_VERSION, "VERSION");
-    expect_word(REG_CONFIG, (32'(CHANNELS) << 8) | 32'(GROUPS), "CONFIG");
+    expect_word(REG_CONFIG, (32'(CHANNELS) << CONFIG_CHANNELS_LSB) |
+                (32'(GROUPS) << CONFIG_GROUPS_LSB), "CONFIG");
     expect_word(REG_CTRL, 32'h0, "CTRL");
     expect_word(REG_STATUS, 32'h0, "STATUS");
-    expect_word(REG_FRAME_PERIOD, 32'd57_499, "FRAME_PERIOD");
-    expect_word(REG_PRESCALE, 32'd574, "PRESCALE");
+    expect_word(REG_FRAME_PERIOD, FRAME_PERIOD_RESET, "FRAME_PERIOD");
+    expect_word(REG_PRESCALE, PRESCALE_RESET, "PRESCALE");
     expect_word(REG_CHAN_ENABLE, (32'd1 << CHANNELS) - 1, "CHAN_ENABLE");
     expect_word(REG_GROUP_ENABLE, (32'd1 << GROUPS) - 1, "GROUP_ENABLE");
     expect_word(REG_CHAN_CLEAR, 32'h0, "CHAN_CLEAR");
@@ -953,13 +954,13 @@
     expect_word(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
     expect_word(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
     for (int g = 0; g < GROUPS; g++) begin
-      expect_word(group_reg(g, REG_GROUP_CFG), 32'h83, "GROUP_CFG");
-      expect_word(group_reg(g, REG_DEV_LIMIT), 32'd64, "DEV_LIMIT");
-      expect_word(group_reg(g, REG_TIMEOUT), 32'd1000, "TIMEOUT");
-      expect_word(group_reg(g, REG_RANGE_MIN), 32'hFF80_0000, "RANGE_MIN");
-      expect_word(group_reg(g, REG_RANGE_MAX), 32'h007F_FFFF, "RANGE_MAX");
-      expect_word(group_reg(g, REG_DRIFT_WARN), 32'd32, "DRIFT_WARN");
-      expect_word(group_reg(g, REG_DRIFT_LIMIT), 32'd128, "DRIFT_LIMIT");
+      expect_word(group_reg(g, REG_GROUP_CFG), GROUP_CFG_RESET, "GROUP_CFG");
+      expect_word(group_reg(g, REG_DEV_LIMIT), DEV_LIMIT_RESET, "DEV_LIMIT");
+      expect_word(group_reg(g, REG_TIMEOUT), TIMEOUT_RESET, "TIMEOUT");
+      expect_word(group_reg(g, REG_RANGE_MIN), RANGE_MIN_RESET, "RANGE_MIN");
+      expect_word(group_reg(g, REG_RANGE_MAX), RANGE_MAX_RESET, "RANGE_MAX");
+      expect_word(group_reg(g, REG_DRIFT_WARN), DRIFT_WARN_RESET, "DRIFT_WARN");
+      expect_word(group_reg(g, REG_DRIFT_LIMIT), DRIFT_LIMIT_RESET, "DRIFT_LIMIT");
       expect_word(result_reg(g, REG_RESULT_VALUE), 32'h0, "RESULT_VALUE");
       expect_word(result_reg(g, REG_RESULT_STATUS), 32'h0, "RESULT_STATUS");
       check(result[g] === '0, $sformatf("result_o[%0d] not zero after reset", g));
@@ -982,10 +983,10 @@
 
   // Reset four cycles into a frame after a frame that set state
   task automatic test_reset_mid_frame();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.persist = 1;
     set_group(0, cfg);
     set_faulty(0, 1000);
@@ -1193,7 +1194,7 @@
   // so the write that meets the setting event completes in cycle X - 1. A
   // write in cycle X clears the bit already set.
   task automatic test_w1c_same_cycle();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
     set_faulty(4, 2000);
@@ -1219,7 +1220,7 @@
     expect_chan(4, '0, 1, 1, 0, 3);
 
     // GROUP_FAIL cleared as a failing frame sets it
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.timeout = 0;
     set_group(2, cfg);
     apb_write(REG_IRQ_STATUS, 32'h1F, 0);
@@ -1230,10 +1231,10 @@
 
   // FAULT_RECORD cleared in the cycle of a new latch-out records it
   task automatic test_fault_clear_and_latch();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.persist = 1;
     set_group(0, cfg);
     set_group(1, cfg);
@@ -1262,7 +1263,7 @@
   // Interrupt output
   // ==========================================================================
   task automatic test_irq_output();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
     run_frame();
@@ -1275,7 +1276,7 @@
     @(negedge clk);
     check(irq === 1'b0, "irq_o high with FRAME_DONE masked");
 
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.persist = 1;
     set_group(3, cfg);
     set_faulty(9, 4000);
@@ -1294,7 +1295,7 @@
   // Block enabled with every group disabled, then one group disabled for more
   // frames than PERSIST with faulty channels
   task automatic test_vr1_disabled_group_bubble();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     for (int g = 0; g < GROUPS; g++) set_values(g, 1000 * (g + 1), 1000 * (g + 1), 1000 * (g + 1));
     apb_write(REG_GROUP_ENABLE, 32'h0, 0);
@@ -1309,7 +1310,7 @@
     check(fail === 1'b0, "fail_o high with every group disabled");
 
     // Group 1 disabled with two faulty channels
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.persist = 2;
     set_group(1, cfg);
     apb_write(REG_GROUP_ENABLE, 32'hD, 0);
@@ -1332,10 +1333,10 @@
   // DRIFT_LIMIT 2, DRIFT_SHIFT 1, one channel 3 LSB off in groups 0 and 1,
   // the same at DRIFT_LIMIT 3 in groups 2 and 3, which must never trip
   task automatic test_vr2_drift_full_precision();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.drift_shift = 1;
     cfg.drift_warn  = 1;
     cfg.drift_limit = 2;
@@ -1381,10 +1382,10 @@
   endtask
 
   task automatic test_vr3_two_channel_exact_deviation();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.drift_shift = 0;
     for (int g = 0; g < 3; g++) set_group(g, cfg);
     set_values(0, 1003, 1000, 0);
@@ -1408,10 +1409,10 @@
 
   // Sync in the frame-done cycle with a clear pending
   task automatic test_vr4_sync_in_done_cycle();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg         = GCFG_RESET;
+    cfg         = GROUP_RESET;
     cfg.persist = 1;
     set_group(0, cfg);
     set_faulty(0, 1000);
@@ -1448,10 +1449,10 @@
   // Full-range opposite deviations at DRIFT_SHIFT 1: the difference of frame
   // 2 is about 1.65e12 and needs 42 bits
   task automatic test_vr5_drift_wide_difference();
-    bya_voter_gcfg_t cfg;
+    group_cfg_t cfg;
 
     directed_setup();
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.drift_shift = 1;
     cfg.dev_limit   = 24'hFF_FFFF;
     cfg.drift_warn  = 24'hFF_FFFF;
@@ -1477,7 +1478,7 @@
   // Two latch-outs in one cycle, age after reset, ENABLE and TICK_SRC acting
   // from the next cycle
   task automatic test_vr6_record_age_ctrl();
-    bya_voter_gcfg_t        cfg;
+    group_cfg_t        cfg;
     logic            [63:0] written;
 
     // Channels 0 and 1 never sampled since reset: stale at TIMEOUT 65,535
@@ -1485,7 +1486,7 @@
     set_silent(0);
     set_silent(1);
     apply_reset();
-    cfg           = GCFG_RESET;
+    cfg           = GROUP_RESET;
     cfg.timeout   = 16'hFFFF;
     cfg.single_ok = 1'b1;
     set_group(0, cfg);
@@ -1509,7 +1510,7 @@
 
     // Two channels of group 2 latch out in one cycle, channel 7 with both
     // causes and channel 8 by drift
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.persist     = 1;
     cfg.drift_shift = 0;
     cfg.drift_limit = 50;

@@ -49,8 +49,9 @@
       if (latency > worst) worst = latency;
       if (best < 0 || latency < best) best = latency;
     end
-    measure("latency_external_min", best, GROUPS + FRAME_EXTRA);
-    measure("latency_external_max", worst, GROUPS + FRAME_EXTRA);
+    measure("latency_external_min", best, GROUPS + DONE_DELAY);
+    measure("latency_external_max", worst, GROUPS + DONE_DELAY);
+    if (GROUPS == LATENCY_TARGET_GROUPS) measure_limit("latency_target", worst, LATENCY_TARGET);
   endtask
 
   // ==========================================================================
@@ -66,22 +67,22 @@
     set_sync_generator(1);
     wait_frames(10);
     set_sync_generator(0);
-    measure("period_external_min", closest_done_spacing(), GROUPS + FRAME_EXTRA + 1);
-    check(all_done_spacings(GROUPS + FRAME_EXTRA + 1), "external frame spacing not constant");
+    measure("period_external_min", closest_done_spacing(), GROUPS + DONE_DELAY + 1);
+    check(all_done_spacings(GROUPS + DONE_DELAY + 1), "external frame spacing not constant");
     wait_idle();
 
     // Internal timer at its shortest period
     set_ctrl(1'b0, 1'b0);
-    set_frame_period(31);
-    wait_cycles(GROUPS + FRAME_EXTRA + 2);
+    set_frame_period(PERIOD_REG_MIN);
+    wait_cycles(GROUPS + DONE_DELAY + 2);
     port_done_cycles.delete();
     set_ctrl(1'b1, 1'b0);
     enabled_from = apb_driver.last_cycle + 1;
     wait_frames(10);
     first_done = longint'(port_done_cycles[0] - enabled_from);
-    measure("period_internal_31", closest_done_spacing(), 32);
-    check(all_done_spacings(32), "internal frame spacing not constant");
-    measure("latency_internal_first", first_done, 31 + GROUPS + FRAME_EXTRA);
+    measure("period_internal_31", closest_done_spacing(), PERIOD_REG_MIN + 1);
+    check(all_done_spacings(PERIOD_REG_MIN + 1), "internal frame spacing not constant");
+    measure("latency_internal_first", first_done, PERIOD_REG_MIN + GROUPS + DONE_DELAY);
   endtask
 
   // ==========================================================================

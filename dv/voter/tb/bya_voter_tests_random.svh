@@ -59,10 +59,10 @@
     endcase
   endfunction
 
-  function automatic bya_voter_gcfg_t random_gcfg(int truth);
-    bya_voter_gcfg_t cfg;
+  function automatic group_cfg_t random_gcfg(int truth);
+    group_cfg_t cfg;
     int              span;
-    cfg             = GCFG_RESET;
+    cfg             = GROUP_RESET;
     cfg.persist     = PERSIST_W'(1 + rng.below(15));
     cfg.drift_shift = SHIFT_W'(rng.chance(800) ? rng.below(7) : rng.below(16));
     cfg.single_ok   = rng.chance(512);
@@ -157,7 +157,7 @@
     set_prescale(rng.chance(900) ? rng.below(40) : rng.below(1 << 16));
     set_frame_period(31 + rng.below(rng.chance(800) ? 60 : 400));
     if (external) begin
-      set_sync_generator(rng.chance(200) ? 1 : GROUPS + FRAME_EXTRA + rng.below(60), rng.below(20),
+      set_sync_generator(rng.chance(200) ? 1 : GROUPS + DONE_DELAY + rng.below(60), rng.below(20),
                          rng.below(40));
     end else if (rng.chance(512)) begin
       set_sync_generator(0, 0, rng.below(20));
@@ -170,7 +170,7 @@
     logic [31:0] group_enable;
 
     for (int g = 0; g < GROUPS; g++) begin
-      bya_voter_gcfg_t cfg;
+      group_cfg_t cfg;
       group_truth[g] = random_truth();
       cfg            = random_gcfg(group_truth[g]);
       group_limit[g] = cfg.dev_limit;
@@ -341,7 +341,7 @@
       // Reset, often in a frame
       if (rng.chance(profile.reset_rate)) begin
         for (int wait_count = 0; wait_count < 200 && !model.busy(); wait_count++) @(posedge clk);
-        wait_cycles(rng.below(GROUPS + FRAME_EXTRA));
+        wait_cycles(rng.below(GROUPS + DONE_DELAY));
         if (rng.chance(512)) apply_reset(1 + rng.below(3));
         else apply_reset_access(2 + rng.below(2), random_address(), rng.chance(512), rng.next());
         random_setup();

@@ -400,9 +400,6 @@ for c below CHANNELS.
    0xC    CHAN_SAMPLE      RO   0             Latest captured sample, sign-extended to 32 bits
    ====== ================ ==== ============= ==============================================================
 
-A read of several registers that belong together can be checked against
-FRAME_COUNT read before and after.
-
 7.3 Shadowed and direct registers
 ---------------------------------
 
@@ -433,6 +430,54 @@ STATUS.FAIL are high from the frame-done cycle of a frame in which any
 enabled group failed until the frame-done cycle of a frame in which none
 did.
 
+7.6 Reads of several registers
+------------------------------
+
+A read returns the value that the register holds in the cycle of its access
+phase. The result registers change together in the frame-done cycle, so a
+read of several of them is coherent when FRAME_COUNT reads the same before
+and after.
+
+DRIFT_LO and DRIFT_HI are two words of one 41-bit estimate, and both words
+change in the same cycle. The following table gives the cycles in which the
+estimate of a channel of group g changes, for the frame of a tick accepted
+in cycle T.
+
+.. table:: Changes of a drift estimate
+
+   ====================================== =====================================
+   Event                                  Cycle in which both words change
+   ====================================== =====================================
+   Pending clear of the channel applied   T + 1, to zero
+   Commit of group g with an update       T + g + 9
+   ====================================== =====================================
+
+A pair of reads whose access phases lie on either side of such a cycle
+returns the old estimate in the word read first and the new estimate in the
+word read second. At the commit of group 0, for example, DRIFT_LO read with
+its access phase in T + 8 and DRIFT_HI read in T + 10 give the low word of
+the old estimate and the high word of the new one.
+
+Both kinds of change fall in cycles in which STATUS.BUSY is high. Software
+obtains a coherent pair in one of two ways:
+
+* It reads both words between frame done and the next accepted tick. With
+  the internal timer the access phases of both reads must lie in the
+  FRAME_PERIOD - GROUPS - 6 cycles that start with the frame-done cycle,
+  which are 57,489 cycles at the reset value and four groups.
+* It reads FRAME_COUNT, the two words, STATUS and FRAME_COUNT again, in this
+  order, and keeps the pair when STATUS.BUSY is low and both FRAME_COUNT
+  values are equal. A change between the two word reads lies in a frame that
+  is either still busy at the STATUS read or has incremented FRAME_COUNT by
+  the second FRAME_COUNT read.
+
+FRAME_COUNT alone does not detect the commit of any group but the last,
+because that commit comes before frame done. Reading DRIFT_HI, DRIFT_LO and
+DRIFT_HI again, as for a counter, is not sufficient either, because the
+estimate moves in both directions and can change twice, two cycles apart.
+The last group commits in the frame-done cycle, and a clear applied at a
+tick in the next cycle zeroes the estimate one cycle later.
+
 8 Events that meet
 ==================
 
@@ -460,6 +505,8 @@ register or channel.
                                                     source
    Group disable or enable during a frame           Takes effect from the next accepted tick
    W1C write and a setting event in one cycle       The bit stays set
+   DRIFT_LO and DRIFT_HI read on either side of a   Each word is the estimate of its own access phase
+   commit or clear of the channel                   (section 7.6)
    FAULT_RECORD clear and a latch-out in one cycle  The new latch-out is recorded
    APB access in the first cycle after reset        Served
    Reset during a frame                             The frame is abandoned and no partial result is shown

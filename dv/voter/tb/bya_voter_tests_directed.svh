@@ -1565,6 +1565,129 @@
   endtask
 
   // ==========================================================================
+  // Drift estimate reads across a change
+  // ==========================================================================
+  function automatic logic [31:0] drift_word(longint estimate, logic [11:0] offset);
+    logic [63:0] bits;
+    bits = 64'(estimate);
+    return (offset == REG_DRIFT_HI) ? {{23{bits[DRIFT_W-1]}}, bits[DRIFT_W-1:32]} : bits[31:0];
+  endfunction
+
+  // Frame sync in cycle T and reads with no idle cycle between them, the
+  // first access phase in T + first_access and the others two cycles apart
+  task automatic sync_and_reads(logic [11:0] addr[$], int unsigned first_access,
+                                output logic [63:0] tick, output logic [31:0] data[$]);
+    @(negedge clk);
+    tick = cycle + 2;
+    data.delete();
+    fork
+      sync_offsets('{1});
+      begin
+        repeat (first_access + 1) @(posedge clk);
+        foreach (addr[i]) begin
+          apb.psel    <= 1'b1;
+          apb.penable <= 1'b0;
+          apb.pwrite  <= 1'b0;
+          apb.paddr   <= addr[i];
+          apb.pstrb   <= 4'h0;
+          @(posedge clk);
+          apb.penable <= 1'b1;
+          @(negedge clk);
+          data.push_back(apb.prdata);
+          check(cycle == tick + first_access + 2 * i, $sformatf(
+                "read %0d in cycle %0d after a tick in cycle %0d", i, cycle, tick));
+          @(posedge clk);
+        end
+        apb.psel    <= 1'b0;
+        apb.penable <= 1'b0;
+      end
+    join
+  endtask
+
+  // The two words of channel 0 of a group are read in the cycles either side
+  // of the group's commit, so the first read returns the old estimate and the
+  // second the new one. Reads between frame done and the next tick agree.
+  task automatic test_drift_read_straddle();
+    group_cfg_t         cfg;
+    int unsigned        tested  [$];
+    longint             estimate[GROUPS_MAX];
+    logic        [11:0] order   [2][$];
+    logic        [11:0] addr    [$];
+    logic        [31:0] data    [$];
+    logic        [63:0] tick;
+    logic        [31:0] count_before;
+
+    directed_setup();
+    cfg             = GROUP_RESET;
+    cfg.drift_shift = 0;
+    for (int g = 0; g < GROUPS; g++) set_group(g, cfg);
+    tested   = '{0, GROUPS - 1};
+    order[0] = '{REG_DRIFT_LO, REG_DRIFT_HI};
+    order[1] = '{REG_DRIFT_HI, REG_DRIFT_LO};
+
+    // DRIFT_SHIFT 0 sets E to dev << 16 in one frame
+    foreach (tested[i]) set_value(3 * tested[i], 1000 * (tested[i] + 1) + 10);
+    run_frame();
+    foreach (tested[i]) begin
+      estimate[tested[i]] = longint'(10) <<< DRIFT_FRAC_W;
+      expect_drift(3 * tested[i], estimate[tested[i]]);
+    end
+
+    // Reads one cycle before and one cycle after the commit, in both orders
+    foreach (tested[i]) begin
+      for (int k = 0; k < 2; k++) begin
+        int unsigned g;
+        int          deviation;
+        longint      previous;
+        g           = tested[i];
+        previous    = estimate[g];
+        deviation   = (previous > 0) ? -10 : 10;
+        estimate[g] = longint'(deviation) <<< DRIFT_FRAC_W;
+        set_value(3 * g, 1000 * (g + 1) + deviation);
+        addr.delete();
+        foreach (order[k][j]) addr.push_back(chan_reg(3 * g, order[k][j]));
+        sync_and_reads(addr, g + COMMIT_DELAY - 1, tick, data);
+        check(data[0] === drift_word(previous, order[k][0]), $sformatf(
+              "group %0d: 0x%08x read before the commit, expected the old word 0x%08x", g,
+              data[0], drift_word(previous, order[k][0])));
+        check(data[1] === drift_word(estimate[g], order[k][1]), $sformatf(
+              "group %0d: 0x%08x read after the commit, expected the new word 0x%08x", g,
+              data[1], drift_word(estimate[g], order[k][1])));
+        wait_idle();
+        expect_drift(3 * g, estimate[g]);
+      end
+    end
+
+    // A pending clear zeroes both words in T + 1
+    clear_channels(32'h1);
+    set_value(0, 1000 + 10);
+    addr = '{chan_reg(0, REG_DRIFT_LO), chan_reg(0, REG_DRIFT_HI)};
+    sync_and_reads(addr, 0, tick, data);
+    check(data[0] === drift_word(estimate[0], REG_DRIFT_LO), $sformatf(
+          "DRIFT_LO 0x%08x in the tick cycle, expected the old word", data[0]));
+    check(data[1] === 32'h0, $sformatf("DRIFT_HI 0x%08x after the clear, expected zero", data[1]));
+    wait_idle();
+    estimate[0] = longint'(10) <<< DRIFT_FRAC_W;
+    expect_drift(0, estimate[0]);
+
+    // FRAME_COUNT alone misses a commit before frame done, STATUS.BUSY does not
+    set_value(0, 1000 - 10);
+    addr = '{REG_FRAME_COUNT, chan_reg(0, REG_DRIFT_LO), chan_reg(0, REG_DRIFT_HI), REG_STATUS,
+             REG_FRAME_COUNT};
+    read_word(REG_FRAME_COUNT, count_before);
+    sync_and_reads(addr, COMMIT_DELAY - 3, tick, data);
+    check(data[0] === count_before, "FRAME_COUNT changed before the frame");
+    check(data[1] === drift_word(estimate[0], REG_DRIFT_LO), "DRIFT_LO is not the old word");
+    estimate[0] = -(longint'(10) <<< DRIFT_FRAC_W);
+    check(data[2] === drift_word(estimate[0], REG_DRIFT_HI), "DRIFT_HI is not the new word");
+    check(data[3][STATUS_BUSY] === 1'b1, "STATUS.BUSY low during the frame");
+    check(data[4] === count_before + 32'(COMMIT_DELAY + 5 >= GROUPS + DONE_DELAY), $sformatf(
+          "FRAME_COUNT 0x%08x after the reads", data[4]));
+    wait_idle();
+    expect_drift(0, estimate[0]);
+  endtask
+
+  // ==========================================================================
   // Tests
   // ==========================================================================
   `BYA_VOTER_TEST("directed_smoke",                  test_directed_smoke())
@@ -1606,3 +1729,4 @@
   `BYA_VOTER_TEST("vr5_drift_wide_difference",       test_vr5_drift_wide_difference())
   `BYA_VOTER_TEST("vr6_record_age_ctrl",             test_vr6_record_age_ctrl())
   `BYA_VOTER_TEST("vr6_frame_period_max",            test_vr6_frame_period_max())
+  `BYA_VOTER_TEST("drift_read_straddle",             test_drift_read_straddle())

@@ -18,6 +18,9 @@ VOTER_RANDOM     := random_vote random_drift random_stale random_apb random_inte
 VOTER_TESTS      := $(BUILD)/voter/tests.list
 VOTER_SEEDS_LIST := $(BUILD)/voter/seeds.list
 VOTER_VL_DIR     := $(BUILD)/vl/voter
+VOTER_HEADER     := sw/bya_voter_regs.h
+VOTER_HEADER_DIR := $(BUILD)/voter/header
+CC               ?= cc
 
 # `make test-voter SEEDS=N` adds N seeds of every random test, from
 # SEEDS_FROM on.
@@ -27,7 +30,7 @@ SEEDS_FROM       := $(shell date +%s)
 endif
 
 .PHONY: lint-voter elab-voter test-voter test-voter-build test-voter-vl test-voter-sim \
-        test-voter-long voter-seeds-force
+        test-voter-header test-voter-long voter-seeds-force
 
 # ============================================================================
 # Lint
@@ -98,9 +101,36 @@ test-voter-sim: $(VOTER_TESTS)
 	done; \
 	exit $$rc
 
+# The C register header against the testbench's map: the header_map test
+# prints one C statement per value, which are compiled with the header. A
+# header macro that the map does not name fails as well.
+test-voter-header: test-voter-build
+	@command -v $(CC) > /dev/null || { echo "test-voter-header: no C compiler $(CC)"; exit 1; }
+	@rc=0; \
+	for groups in $(VOTER_GROUPS); do \
+	  dir=$(VOTER_HEADER_DIR)/g$$groups; rm -rf $$dir; mkdir -p $$dir; \
+	  $(VOTER_VL_DIR)/g$$groups/Vbya_voter_tb +TEST=header_map +SEED=1 $(subst {seed},1,$(VL_RUN_FLAGS)) \
+	    > $$dir/header_map.log 2>&1; \
+	  grep -q '^TEST PASSED: header_map$$' $$dir/header_map.log \
+	    || { tail -20 $$dir/header_map.log; echo "test-voter-header: header_map failed at GROUPS=$$groups"; rc=1; continue; }; \
+	  grep '^HEADER_CHECK(' $$dir/header_map.log | sed 's/$$/;/' > $$dir/header_map.inc; \
+	  $(CC) -std=c99 -Wall -Wextra -Werror -I$(dir $(VOTER_HEADER)) -I$$dir -o $$dir/header_check \
+	    dv/voter/header_check.c || { echo "test-voter-header: the check does not compile"; rc=1; continue; }; \
+	  $$dir/header_check || rc=1; \
+	  $(CC) -dM -E $(VOTER_HEADER) | awk '$$2 ~ /^BYA_VOTER_/ && $$2 !~ /_H$$/ {sub(/\(.*/, "", $$2); print $$2}' \
+	    | sort -u > $$dir/header_names.txt; \
+	  sed 's/^HEADER_CHECK(\([A-Z0-9_]*\).*/\1/' $$dir/header_map.inc | sort -u > $$dir/map_names.txt; \
+	  missing=$$(comm -23 $$dir/header_names.txt $$dir/map_names.txt); \
+	  [ -s $$dir/header_names.txt ] || { echo "test-voter-header: no macro read from $(VOTER_HEADER)"; rc=1; }; \
+	  [ -z "$$missing" ] || { echo "test-voter-header: not in the map at GROUPS=$$groups:" $$missing; rc=1; }; \
+	done; \
+	[ $$rc = 0 ] && echo "test-voter-header: PASS" || echo "test-voter-header: FAIL"; \
+	exit $$rc
+
 test-voter:
 	@rc=0; \
 	$(MAKE) --no-print-directory test-voter-vl || rc=1; \
+	$(MAKE) --no-print-directory test-voter-header || rc=1; \
 	$(MAKE) --no-print-directory test-voter-sim || rc=1; \
 	exit $$rc
 

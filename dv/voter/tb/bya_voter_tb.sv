@@ -537,6 +537,7 @@ module bya_voter_tb;
   `include "bya_voter_tests_random.svh"
   `include "bya_voter_tests_measure.svh"
   `include "bya_voter_tests_cover.svh"
+  `include "bya_voter_tests_header.svh"
 
   function automatic int unsigned total_errors();
     return tb_errors + sb_errors + apb_driver.error_count;

@@ -22,6 +22,9 @@ VOTER_HEADER     := sw/bya_voter_regs.h
 VOTER_HEADER_DIR := $(BUILD)/voter/header
 CC               ?= cc
 
+# The sizes build and run side by side, each on half of JOBS, rounded up
+VOTER_SIZE_JOBS  := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 # `make test-voter SEEDS=N` adds N seeds of every random test, from
 # SEEDS_FROM on.
 SEEDS            ?=
@@ -31,6 +34,20 @@ endif
 
 .PHONY: lint-voter elab-voter test-voter test-voter-build test-voter-vl test-voter-sim \
         test-voter-header test-voter-long voter-seeds-force
+
+# Runs a command once per size in the background, each with its output in
+# a file, and prints the outputs in size order once all have ended. The
+# command sees the size as $$groups. Fails when any size failed.
+define VOTER_EACH_SIZE
+pids=""; \
+for groups in $(VOTER_GROUPS); do \
+  ( $(1) ) > $(BUILD)/voter/$(2)_g$$groups.txt 2>&1 & pids="$$pids $$!"; \
+done; \
+rc=0; \
+for pid in $$pids; do wait $$pid || rc=1; done; \
+for groups in $(VOTER_GROUPS); do cat $(BUILD)/voter/$(2)_g$$groups.txt; done; \
+exit $$rc
+endef
 
 # ============================================================================
 # Lint
@@ -71,35 +88,29 @@ $(VOTER_TESTS): $(VOTER_LISTS) $(VOTER_SEEDS_LIST)
 	cat $(VOTER_LISTS) $(VOTER_SEEDS_LIST) > $@
 
 test-voter-build:
-	@mkdir -p $(VOTER_VL_DIR)
-	@set -e; for groups in $(VOTER_GROUPS); do \
+	@mkdir -p $(VOTER_VL_DIR) $(BUILD)/voter
+	@$(call VOTER_EACH_SIZE,\
 	  echo "$(VERILATOR) voter testbench GROUPS=$$groups"; \
-	  $(VERILATOR) $(VL_BUILD_FLAGS) --Mdir $(VOTER_VL_DIR)/g$$groups -o Vbya_voter_tb \
+	  $(VERILATOR) $(VL_BUILD_FLAGS) --build-jobs $(VOTER_SIZE_JOBS) \
+	    --Mdir $(VOTER_VL_DIR)/g$$groups -o Vbya_voter_tb \
 	    --top-module bya_voter_tb +define+BYA_VOTER_GROUPS=$$groups \
 	    -f $(VOTER_RTL_F) -f $(VOTER_CHK_F) -f $(VOTER_TB_F) \
-	    > $(VOTER_VL_DIR)/g$$groups.log 2>&1 || { tail -40 $(VOTER_VL_DIR)/g$$groups.log; exit 1; }; \
-	done
+	    > $(VOTER_VL_DIR)/g$$groups.log 2>&1 || { tail -40 $(VOTER_VL_DIR)/g$$groups.log; exit 1; },build)
 
 # Verilator from a random start state
 test-voter-vl: test-voter-build $(VOTER_TESTS)
-	@rc=0; \
-	for groups in $(VOTER_GROUPS); do \
+	@$(call VOTER_EACH_SIZE,\
 	  dv/scripts/run_tests.sh voter-g$$groups-verilator $(VOTER_TESTS) $(VOTER_KNOWN) \
-	    $(BUILD)/logs/voter_g$${groups}_vl $(JOBS) \
-	    "$(VOTER_VL_DIR)/g$$groups/Vbya_voter_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" || rc=1; \
-	done; \
-	exit $$rc
+	    $(BUILD)/logs/voter_g$${groups}_vl $(VOTER_SIZE_JOBS) \
+	    "$(VOTER_VL_DIR)/g$$groups/Vbya_voter_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)",run_vl)
 
 # The simulator from X
 test-voter-sim: $(VOTER_TESTS)
-	@rc=0; \
-	for groups in $(VOTER_GROUPS); do \
+	@$(call VOTER_EACH_SIZE,\
 	  dv/scripts/run_tests.sh voter-g$$groups-$(SIM_NAME) $(VOTER_TESTS) $(VOTER_KNOWN) \
-	    $(BUILD)/logs/voter_g$${groups}_sim $(JOBS) \
+	    $(BUILD)/logs/voter_g$${groups}_sim $(VOTER_SIZE_JOBS) \
 	    "$(call SIM_RUN,bya_voter_tb,{seed}) +define+BYA_VOTER_GROUPS=$$groups -f $(VOTER_RTL_F) \
-	     -f $(VOTER_CHK_F) -f $(VOTER_TB_F) +TEST={test} +SEED={seed}" || rc=1; \
-	done; \
-	exit $$rc
+	     -f $(VOTER_CHK_F) -f $(VOTER_TB_F) +TEST={test} +SEED={seed}",run_sim)
 
 # The C register header against the testbench's map: the header_map test
 # prints one C statement per value, which are compiled with the header. A
@@ -138,13 +149,13 @@ test-voter:
 # time, so these runs get a larger limit and are left out of make test.
 test-voter-long: test-voter-build
 	@rc=0; \
-	for groups in $(VOTER_GROUPS); do \
+	( $(call VOTER_EACH_SIZE,\
 	  TEST_WALL_LIMIT=$(VOTER_LONG_WALL) dv/scripts/run_tests.sh voter-long-g$$groups-verilator \
-	    $(VOTER_LONG_LIST) $(VOTER_KNOWN) $(BUILD)/logs/voter_long_g$${groups}_vl $(JOBS) \
-	    "$(VOTER_VL_DIR)/g$$groups/Vbya_voter_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" || rc=1; \
+	    $(VOTER_LONG_LIST) $(VOTER_KNOWN) $(BUILD)/logs/voter_long_g$${groups}_vl $(VOTER_SIZE_JOBS) \
+	    "$(VOTER_VL_DIR)/g$$groups/Vbya_voter_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)",long_vl) ) || rc=1; \
+	( $(call VOTER_EACH_SIZE,\
 	  TEST_WALL_LIMIT=$(VOTER_LONG_WALL) dv/scripts/run_tests.sh voter-long-g$$groups-$(SIM_NAME) \
-	    $(VOTER_LONG_LIST) $(VOTER_KNOWN) $(BUILD)/logs/voter_long_g$${groups}_sim $(JOBS) \
+	    $(VOTER_LONG_LIST) $(VOTER_KNOWN) $(BUILD)/logs/voter_long_g$${groups}_sim $(VOTER_SIZE_JOBS) \
 	    "$(call SIM_RUN,bya_voter_tb,{seed}) +define+BYA_VOTER_GROUPS=$$groups -f $(VOTER_RTL_F) \
-	     -f $(VOTER_CHK_F) -f $(VOTER_TB_F) +TEST={test} +SEED={seed}" || rc=1; \
-	done; \
+	     -f $(VOTER_CHK_F) -f $(VOTER_TB_F) +TEST={test} +SEED={seed}",long_sim) ) || rc=1; \
 	exit $$rc

@@ -581,6 +581,7 @@ module bya_voter_tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    // Every test process sees test_go before the matches are counted
     test_go = 1'b1;
     #1;
     if (test_matches == 0) tb_error($sformatf("no test named %s", test_name));

@@ -343,3 +343,105 @@ table took 13 min 16 s with ``JOBS=8`` and ended with 51 killed, 7 proved
 equivalent and the checker's 2 waived rows. More than 10 minutes of it went
 to the baselines, which run every bench's whole list. All times are
 wall-clock times on a shared machine under load.
+
+4 Testbench
+===========
+
+4.1 Constants and timing
+------------------------
+
+The testbench and its reference model hold their own register map, field
+positions, reset values and frame timing, typed from the Biya Sensor Voter
+Interface Specification (sections 2, 5.3 and 7). Of the design's package
+``bya_voter_pkg`` they import only the port types ``bya_voter_sample_t`` and
+``bya_voter_result_t``. A wrong address, field, reset value or latency in
+the RTL therefore fails the tests instead of moving the expected values with
+it. The cover module ``bya_voter_cover`` still imports the whole design
+package, because it is bound into the voter and samples unit boundaries of
+the design's own types. It counts cover points and computes no expected
+value.
+
+``measure_latency`` checks that frame done comes exactly GROUPS + 8 cycles
+after each tick and, at four groups, within the target of 20 cycles.
+``drift_read_straddle`` reads DRIFT_LO and DRIFT_HI in the cycles on either
+side of a group's commit and of a clear, and checks the outcome and the
+coherent-read rule of section 7.6 of the specification.
+
+4.2 Register header
+-------------------
+
+``make test-voter-header``, which ``make test-voter`` runs, compares the C
+register header with the testbench's map at both sizes. The ``header_map``
+test prints every offset, field, fixed value and reset value as a C
+statement, and these are compiled with the header and run. The target fails
+on a value that differs, on a header macro that the map does not name, on a
+missing C compiler and on a ``header_map`` run that does not pass. In the
+last run all 154 values agreed at four and at eight groups.
+
+4.3 Deliberate test bugs on copies
+----------------------------------
+
+Two deliberate test bugs were applied to copies of the repository outside
+it, to show that the tests fail on a moved register and on an added pipeline
+stage. They are not rows of the mutant table. Each copy was run with
+``make test-voter-sim JOBS=3``, once with this testbench and once with the
+testbench as it was before it had its own constants. The runs are listed in
+the following table.
+
+.. table:: Deliberate test bugs on copies (make test-voter-sim)
+
+   ================================ ======================================== ==================================
+   Change in the copy               This testbench, failing runs at 4 and    Earlier testbench, failing runs
+                                    at 8 groups                              at 4 and at 8 groups
+   ================================ ======================================== ==================================
+   IRQ_ENABLE moved from 0x040 to   25 of 60 at each size: all 17 random     1 of 58 at each size:
+   0x044 in ``bya_voter_pkg``       runs, ``directed_smoke``, ``overrun``,   ``apb_errors``, which names
+                                    ``reset_alone``, ``reset_mid_frame``,    0x044 as unmapped
+                                    ``apb_errors``, ``irq_output``,
+                                    ``header_map`` and
+                                    ``cover_usable_counts``
+   One more vote stage: the vote    58 of 60 at each size, all but           1 of 58 at each size:
+   unit registers its slot input,   ``reset_alone`` and ``header_map``.      ``w1c_same_cycle``, which times
+   COMMIT_LEAD is 9 and the vote    ``measure_latency`` measures 13 and 17   a clear against the commit of
+   checker's drift depth is 4       cycles against 12 and 16                 group 1. ``measure_latency``
+                                                                             passes
+   ================================ ======================================== ==================================
+
+In both copies the first failure of every failing run is a scoreboard or
+testbench check. With the earlier testbench each copy was caught only by a
+directed test that spells a value out, and the scoreboard and the latency
+measurement followed the design.
+
+4.4 Build time
+--------------
+
+Verilator inlines every task into its caller. When one process called every
+test, the tests became a single C++ function of 142,038 lines, which the C++
+compiler took minutes to build on one core. Each test now runs in a process
+of its own, started by its name, so the largest function has 10,106 lines
+and the generated code is spread over files that compile in parallel.
+``make test-voter-build`` builds the two sizes side by side, each with half
+of ``JOBS``, and ``make test-voter-vl``, ``make test-voter-sim`` and
+``make test-voter-long`` run the two sizes' lists side by side in the same
+way.
+
+The build times before and after the change are given in the following
+table. Each pair was measured back to back with ``JOBS=3`` on the shared
+8-core machine, whose load average is given, and the CPU time is the user
+time of all processes of the build.
+
+.. table:: Voter testbench build (make test-voter-build JOBS=3)
+
+   ================================ ================== ================== ============
+   Build                            Before             After              Load average
+   ================================ ================== ================== ============
+   Four groups alone                6 min 8 s          1 min 43 s         7 / 13 to 26
+   (``VOTER_GROUPS=4``)             (432 s CPU)        (227 s CPU)
+   Four groups alone, second pair   8 min 2 s          4 min 4 s          29 to 57
+                                    (503 s CPU)        (251 s CPU)
+   Both sizes                       15 min 13 s        5 min 31 s         26 to 46
+                                    (971 s CPU)        (518 s CPU)
+   ================================ ================== ================== ============
+
+Before the change the sizes were built one after the other. The load came
+from other builds on the machine, so the wall-clock times are upper bounds.

@@ -173,9 +173,11 @@ list of ``make test-voter-long``, whose one frame of 2^24 cycles takes
 minutes. The GROUPS = 8 build is not measured, since a second coverage
 build would double the build time in CI.
 
-The figures of the last run (``make test-voter-vl coverage-voter``) are
-given in the following table. That run merged the 58 passing runs of the
-lists. The package and the top level hold no counted line of their own.
+The figures of the last run (``make test-voter coverage-voter JOBS=3``) are
+given in the following table. That run merged the 60 passing runs of the
+lists, and the coverage build and runs took 3 min 47 s on the shared
+machine under load. The package and the top level hold no counted line of
+their own.
 
 .. table:: Voter line and branch coverage (make coverage-voter)
 
@@ -253,7 +255,7 @@ the same GROUPS, and fails on a difference or a missing log or line.
 cover list in its lists. ``make coverage-voter-digests`` repeats the
 comparison on the logs of the last runs.
 
-In the run of section 2.1 the digests of all 58 runs matched those of the
+In the run of section 2.1 the digests of all 60 runs matched those of the
 test build.
 
 3 Mutants

@@ -346,6 +346,12 @@ equivalent and the checker's 2 waived rows. More than 10 minutes of it went
 to the baselines, which run every bench's whole list. All times are
 wall-clock times on a shared machine under load.
 
+The voter's 30 rows were run again with the testbench of section 4, on a
+copy of the repository (``make mutants`` with ``MUTANT_UNITS`` set to the
+voter's five units and ``JOBS=1``). The baseline passed all 60 tests, the
+same tests killed the same 28 rows, and M50 and M52 were again proved
+equivalent. The run took 4 min 47 s.
+
 4 Testbench
 ===========
 

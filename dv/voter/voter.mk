@@ -147,6 +147,7 @@ test-voter:
 
 # One frame of the longest period is 2^24 cycles, about 168 ms of simulated
 # time, so these runs get a larger limit and are left out of make test.
+test-voter-long: SIM_TIMEOUT_TICKS = $(VOTER_LONG_TICKS)
 test-voter-long: test-voter-build
 	@rc=0; \
 	( $(call VOTER_EACH_SIZE,\

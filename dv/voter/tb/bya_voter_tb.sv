@@ -9,7 +9,8 @@
 `endif
 
 module bya_voter_tb;
-  import bya_voter_pkg::*;
+  import bya_voter_pkg::bya_voter_sample_t;
+  import bya_voter_pkg::bya_voter_result_t;
   import bya_apb_pkg::*;
   import bya_voter_tb_pkg::*;
   import bya_voter_ref_pkg::*;
@@ -345,7 +346,7 @@ module bya_voter_tb;
     return REG_CHAN_BASE + 12'(channel * REG_CHAN_STRIDE) + offset;
   endfunction
 
-  task automatic set_group(int unsigned group, bya_voter_gcfg_t cfg);
+  task automatic set_group(int unsigned group, group_cfg_t cfg);
     apb_write(group_reg(group, REG_GROUP_CFG), model.gcfg_word(cfg));
     apb_write(group_reg(group, REG_DEV_LIMIT), 32'(cfg.dev_limit));
     apb_write(group_reg(group, REG_TIMEOUT), 32'(cfg.timeout));
@@ -504,13 +505,39 @@ module bya_voter_tb;
     if (value != expected) tb_error($sformatf("%s is %0d, expected %0d", name, value, expected));
   endfunction
 
+  function automatic void measure_limit(string name, longint value, longint limit);
+    $display("MEASURE %s groups=%0d value=%0d limit=%0d %s", name, GROUPS, value, limit,
+             (value <= limit) ? "PASS" : "FAIL");
+    if (value > limit) tb_error($sformatf("%s is %0d, over the limit of %0d", name, value, limit));
+  endfunction
+
   // ==========================================================================
   // Tests
   // ==========================================================================
+  // Every test runs in a process of its own, started by name. Verilator
+  // inlines each task into its caller, and one process that called every
+  // test took the C++ compiler minutes to build.
+  bit          test_go;
+  bit          test_ended;
+  int unsigned test_matches;
+
+`define BYA_VOTER_TEST_IF(MATCH, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (MATCH) begin \
+      test_matches++; \
+      CALL; \
+      test_ended = 1'b1; \
+    end \
+  end
+
+`define BYA_VOTER_TEST(NAME, CALL) `BYA_VOTER_TEST_IF(test_name == NAME, CALL)
+
   `include "bya_voter_tests_directed.svh"
   `include "bya_voter_tests_random.svh"
   `include "bya_voter_tests_measure.svh"
   `include "bya_voter_tests_cover.svh"
+  `include "bya_voter_tests_header.svh"
 
   function automatic int unsigned total_errors();
     return tb_errors + sb_errors + apb_driver.error_count;
@@ -538,15 +565,6 @@ module bya_voter_tb;
     end
   end
 
-  task automatic run_test(string name);
-    bit found;
-    run_directed(name, found);
-    if (!found) run_random(name, found);
-    if (!found) run_measure(name, found);
-    if (!found) run_cover(name, found);
-    if (!found) tb_error($sformatf("no test named %s", name));
-  endtask
-
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "directed_smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -563,10 +581,14 @@ module bya_voter_tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    run_test(test_name);
+    // Every test process sees test_go before the matches are counted
+    test_go = 1'b1;
+    #1;
+    if (test_matches == 0) tb_error($sformatf("no test named %s", test_name));
+    else wait (test_ended);
 
     // Let a frame in flight finish under the scoreboard
-    wait_cycles(2 * (GROUPS + FRAME_EXTRA + 2));
+    wait_cycles(2 * (GROUPS + DONE_DELAY + 2));
     finish_test();
   end
 

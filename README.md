@@ -278,8 +278,8 @@ Verification figures:
 
 | Check | Result | Make target |
 |---|---|---|
-| Voter test lists at 4 and 8 groups, Verilator and simulator | 58 tests at each size, all passing on both | `make test` |
-| Longest frame period, one frame of 2^24 cycles | passes at 4 and 8 groups on Verilator, and on the simulator with the larger run limit of its target | `make test-voter-long` |
+| Voter test lists at 4 and 8 groups, Verilator and simulator | 60 tests at each size, all passing on both, and the C register header checked against the testbench's own register map | `make test` (`make test-voter-header` for the header) |
+| Longest frame period, one frame of 2^24 cycles | passes at 4 and 8 groups on Verilator and on the simulator, 14 min 22 s at JOBS=3 | `make test-voter-long` |
 | Line and branch coverage of the voter's RTL | 100 % lines (768/768), 100 % branches (228/228), 1 point waived with its reason, against 90 %; port digests of all 58 runs equal to the test build's | `make coverage` |
 | Cover points of the voter's test plan | 39 of 39 hit over 58 passing runs, none waived | `make coverage` |
 | Frame done exactly GROUPS + 8 cycles after each accepted tick, every other tick an overrun | proved (unbounded, 12- and 14-induction at one and two groups) | `make formal` |

@@ -21,9 +21,7 @@ fi
 
 # Run every listed test
 export TEMPLATE="$template" LOGDIR="$logdir"
-grep -v -E '^\s*(#|$)' "$list" | while read -r test seed _; do
-  echo "$test ${seed:-1}"
-done | xargs -P "$jobs" -L 1 bash -c '
+export RUN_ONE='
   test=$0
   seed=$1
   cmd=${TEMPLATE//\{test\}/$test}
@@ -32,6 +30,9 @@ done | xargs -P "$jobs" -L 1 bash -c '
   timeout "${TEST_WALL_LIMIT:-900}" bash -c "$cmd" > "$log" 2>&1
   echo $? > "$log.rc"
 '
+grep -v -E '^\s*(#|$)' "$list" | while read -r test seed _; do
+  echo "bash -c \"\$RUN_ONE\" $test ${seed:-1}"
+done | "$(dirname "$0")/run_jobs.sh" "$jobs"
 
 # Results
 passed=0

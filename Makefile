@@ -18,6 +18,13 @@ TOP_TESTS  := $(BUILD)/top_tests.list
 KNOWN      := dv/tests/known_failures.list
 UNITS      := sync_ctrl store_fifo
 
+# Parts of each goal, which make -j runs side by side. A block's make
+# include appends its own targets to these lists.
+LINT_PARTS     := lint-verilator lint-slang lint-voter
+ELAB_PARTS     := elab-dcls elab-voter
+TEST_PARTS     := test-unit test-top test-sim core-smoke test-voter-vl test-voter-sim
+COVERAGE_PARTS := coverage-dcls coverage-voter
+
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
@@ -37,8 +44,9 @@ VL_BUILD_FLAGS  := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique -
                    -Wno-fatal -Wno-lint -Wno-style --error-limit 50
 VL_RUN_FLAGS     = +verilator+rand+reset+2 +verilator+seed+{seed}
 
-.PHONY: all lint lint-verilator lint-slang elab test test-build test-top test-unit \
-        test-sim clean help
+.PHONY: all lint lint-verilator lint-slang elab elab-dcls test test-build test-build-top \
+        test-top test-unit test-sim test-sim-top clean help \
+        $(UNITS:%=test-build-unit-%) $(UNITS:%=test-unit-%) $(UNITS:%=test-sim-unit-%)
 
 all: lint elab test
 
@@ -60,7 +68,7 @@ help:
 # ============================================================================
 # Lint
 # ============================================================================
-lint: lint-verilator lint-slang lint-voter
+lint: $(LINT_PARTS)
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall rtl/lint/bya_waivers.vlt -f $(RTL_F) --top-module $(TOP)
@@ -80,7 +88,9 @@ lint-slang:
 # ============================================================================
 # Elaboration check
 # ============================================================================
-elab: elab-voter
+elab: $(ELAB_PARTS)
+
+elab-dcls:
 	@mkdir -p $(BUILD)/elab
 	$(call ELAB_RUN,$(TOP)) -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1; rc=$$?; \
 	  cat $(BUILD)/elab/elab.log; exit $$rc
@@ -92,43 +102,55 @@ $(TOP_TESTS): $(TOP_LISTS)
 	@mkdir -p $(BUILD)
 	cat $(TOP_LISTS) > $@
 
-test: test-build $(TOP_TESTS)
-	@rc=0; \
-	for unit in $(UNITS); do \
-	  dv/scripts/run_tests.sh unit-$$unit-verilator dv/unit/$$unit/tests.list $(KNOWN) \
-	    $(BUILD)/logs/unit_$${unit}_vl $(JOBS) \
-	    "$(BUILD)/vl/bya_$${unit}_tb/Vbya_$${unit}_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" || rc=1; \
-	done; \
-	dv/scripts/run_tests.sh top-verilator $(TOP_TESTS) $(KNOWN) $(BUILD)/logs/top_vl $(JOBS) \
-	  "$(BUILD)/vl/bya_tb/Vbya_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" || rc=1; \
-	$(MAKE) --no-print-directory test-sim || rc=1; \
-	$(MAKE) --no-print-directory core-smoke || rc=1; \
-	$(MAKE) --no-print-directory test-voter || rc=1; \
-	exit $$rc
+test: $(TEST_PARTS)
 
-test-build:
+# ----------------------------------------------------------------------------
+# Verilator builds, each in its own folder
+# ----------------------------------------------------------------------------
+test-build: test-build-top $(UNITS:%=test-build-unit-%)
+
+test-build-top:
 	@mkdir -p $(BUILD)/vl
 	$(VERILATOR) $(VL_BUILD_FLAGS) --Mdir $(BUILD)/vl/bya_tb -o Vbya_tb --top-module bya_tb \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) > $(BUILD)/vl/bya_tb.log 2>&1 || { tail -40 $(BUILD)/vl/bya_tb.log; exit 1; }
-	@for unit in $(UNITS); do \
-	  echo "$(VERILATOR) unit $$unit"; \
-	  $(VERILATOR) $(VL_BUILD_FLAGS) --Mdir $(BUILD)/vl/bya_$${unit}_tb -o Vbya_$${unit}_tb \
-	    --top-module bya_$${unit}_tb -f $(RTL_F) -f $(CHK_F) -f dv/unit/$$unit/tb.f \
-	    > $(BUILD)/vl/bya_$${unit}_tb.log 2>&1 || { tail -40 $(BUILD)/vl/bya_$${unit}_tb.log; exit 1; }; \
-	done
 
+$(UNITS:%=test-build-unit-%): test-build-unit-%:
+	@mkdir -p $(BUILD)/vl
+	@echo "$(VERILATOR) unit $*"
+	@$(VERILATOR) $(VL_BUILD_FLAGS) --Mdir $(BUILD)/vl/bya_$*_tb -o Vbya_$*_tb \
+	  --top-module bya_$*_tb -f $(RTL_F) -f $(CHK_F) -f dv/unit/$*/tb.f \
+	  > $(BUILD)/vl/bya_$*_tb.log 2>&1 || { tail -40 $(BUILD)/vl/bya_$*_tb.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Verilator from a random start state
+# ----------------------------------------------------------------------------
+test-unit: $(UNITS:%=test-unit-%)
+
+$(UNITS:%=test-unit-%): test-unit-%: test-build-unit-%
+	@dv/scripts/run_tests.sh unit-$*-verilator dv/unit/$*/tests.list $(KNOWN) $(BUILD)/logs/unit_$*_vl $(JOBS) \
+	  "$(BUILD)/vl/bya_$*_tb/Vbya_$*_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)"
+
+test-top: test-build-top $(TOP_TESTS)
+	@dv/scripts/run_tests.sh top-verilator $(TOP_TESTS) $(KNOWN) $(BUILD)/logs/top_vl $(JOBS) \
+	  "$(BUILD)/vl/bya_tb/Vbya_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)"
+
+# ----------------------------------------------------------------------------
 # Same lists on the simulator, four-state from X
-test-sim: $(TOP_TESTS)
-	@rc=0; \
-	for unit in $(UNITS); do \
-	  dv/scripts/run_tests.sh unit-$$unit-$(SIM_NAME) dv/unit/$$unit/tests.list $(KNOWN) \
-	    $(BUILD)/logs/unit_$${unit}_sim $(JOBS) \
-	    "$(call SIM_RUN,bya_$${unit}_tb,{seed}) -f $(RTL_F) -f $(CHK_F) -f dv/unit/$$unit/tb.f +TEST={test} +SEED={seed}" \
-	    || rc=1; \
-	done; \
-	dv/scripts/run_tests.sh top-$(SIM_NAME) $(TOP_TESTS) $(KNOWN) $(BUILD)/logs/top_sim $(JOBS) \
-	  "$(call SIM_RUN,bya_tb,{seed}) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) +TEST={test} +SEED={seed}" || rc=1; \
-	exit $$rc
+# ----------------------------------------------------------------------------
+test-sim: $(UNITS:%=test-sim-unit-%) test-sim-top
+
+$(UNITS:%=test-sim-unit-%): test-sim-unit-%:
+	@dv/scripts/run_tests.sh unit-$*-$(SIM_NAME) dv/unit/$*/tests.list $(KNOWN) $(BUILD)/logs/unit_$*_sim $(JOBS) \
+	  "$(call SIM_RUN,bya_$*_tb,{seed}) -f $(RTL_F) -f $(CHK_F) -f dv/unit/$*/tb.f +TEST={test} +SEED={seed}"
+
+test-sim-top: $(TOP_TESTS)
+	@dv/scripts/run_tests.sh top-$(SIM_NAME) $(TOP_TESTS) $(KNOWN) $(BUILD)/logs/top_sim $(JOBS) \
+	  "$(call SIM_RUN,bya_tb,{seed}) -f $(RTL_F) -f $(CHK_F) -f $(TB_F) +TEST={test} +SEED={seed}"
+
+# ============================================================================
+# Coverage
+# ============================================================================
+coverage: $(COVERAGE_PARTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -18,55 +18,70 @@ DIGEST_LOGS     ?= $(BUILD)/logs/top_vl
 COV_BUILD_FLAGS  = $(VL_BUILD_FLAGS) --coverage-line
 COV_RUN_FLAGS    = $(VL_RUN_FLAGS) +verilator+coverage+file+$(COV_DIR)/dat/$(1)/{test}_{seed}.dat
 
-.PHONY: coverage coverage-build coverage-points coverage-digests
+COV_RUNS         = top $(UNITS:%=unit_%)
+
+.PHONY: coverage coverage-build coverage-build-top coverage-run-top coverage-dcls \
+        coverage-points coverage-digests \
+        $(UNITS:%=coverage-build-unit-%) $(UNITS:%=coverage-run-unit-%)
 
 # ============================================================================
-# Build
+# Builds
 # ============================================================================
-coverage-build:
+coverage-build: coverage-build-top $(UNITS:%=coverage-build-unit-%)
+
+coverage-build-top:
 	@mkdir -p $(COV_DIR)/vl
 	@echo "$(VERILATOR) coverage build bya_tb"
 	@$(VERILATOR) $(COV_BUILD_FLAGS) --Mdir $(COV_DIR)/vl/bya_tb -o Vbya_tb --top-module bya_tb \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) > $(COV_DIR)/vl/bya_tb.log 2>&1 \
 	  || { tail -40 $(COV_DIR)/vl/bya_tb.log; exit 1; }
-	@for unit in $(UNITS); do \
-	  echo "$(VERILATOR) coverage build unit $$unit"; \
-	  $(VERILATOR) $(COV_BUILD_FLAGS) --Mdir $(COV_DIR)/vl/bya_$${unit}_tb -o Vbya_$${unit}_tb \
-	    --top-module bya_$${unit}_tb -f $(RTL_F) -f $(CHK_F) -f dv/unit/$$unit/tb.f \
-	    > $(COV_DIR)/vl/bya_$${unit}_tb.log 2>&1 || { tail -40 $(COV_DIR)/vl/bya_$${unit}_tb.log; exit 1; }; \
-	done
+
+$(UNITS:%=coverage-build-unit-%): coverage-build-unit-%:
+	@mkdir -p $(COV_DIR)/vl
+	@echo "$(VERILATOR) coverage build unit $*"
+	@$(VERILATOR) $(COV_BUILD_FLAGS) --Mdir $(COV_DIR)/vl/bya_$*_tb -o Vbya_$*_tb \
+	  --top-module bya_$*_tb -f $(RTL_F) -f $(CHK_F) -f dv/unit/$*/tb.f \
+	  > $(COV_DIR)/vl/bya_$*_tb.log 2>&1 || { tail -40 $(COV_DIR)/vl/bya_$*_tb.log; exit 1; }
 
 # ============================================================================
-# Runs, merge and report
+# Runs
 # ============================================================================
-# Only runs that passed count. A missing test list or an empty merge fails.
-# The runners' totals are printed behind a prefix, so that the totals of CI
-# count every test once.
-coverage: coverage-build $(TOP_TESTS)
-	@rm -rf $(COV_DIR)/dat $(COV_DIR)/runs $(COV_DIR)/logs && mkdir -p $(COV_DIR)/dat $(COV_DIR)/runs
-	@rc=0; \
-	for unit in $(UNITS); do \
-	  mkdir -p $(COV_DIR)/dat/unit_$$unit; \
-	  dv/scripts/run_tests.sh cov-unit-$$unit dv/unit/$$unit/tests.list $(KNOWN) \
-	    $(COV_DIR)/logs/unit_$$unit $(JOBS) \
-	    "$(COV_DIR)/vl/bya_$${unit}_tb/Vbya_$${unit}_tb +TEST={test} +SEED={seed} $(call COV_RUN_FLAGS,unit_$$unit)" \
-	    > $(COV_DIR)/runs/unit_$$unit.txt; \
-	  echo "coverage: $$(tail -1 $(COV_DIR)/runs/unit_$$unit.txt)"; \
-	  grep -q 'is missing or empty' $(COV_DIR)/runs/unit_$$unit.txt && rc=1; \
-	done; \
-	mkdir -p $(COV_DIR)/dat/top; \
-	dv/scripts/run_tests.sh cov-top $(TOP_TESTS) $(KNOWN) $(COV_DIR)/logs/top $(JOBS) \
+# Only runs that passed count. A missing test list fails. The runners'
+# totals are printed behind a prefix, so that the totals of CI count every
+# test once.
+coverage-run-top: coverage-build-top $(TOP_TESTS)
+	@rm -rf $(COV_DIR)/dat/top $(COV_DIR)/logs/top $(COV_DIR)/runs/top.txt
+	@mkdir -p $(COV_DIR)/dat/top $(COV_DIR)/runs
+	@dv/scripts/run_tests.sh cov-top $(TOP_TESTS) $(KNOWN) $(COV_DIR)/logs/top $(JOBS) \
 	  "$(COV_DIR)/vl/bya_tb/Vbya_tb +TEST={test} +SEED={seed} $(call COV_RUN_FLAGS,top)" \
 	  > $(COV_DIR)/runs/top.txt; \
 	echo "coverage: $$(tail -1 $(COV_DIR)/runs/top.txt)"; \
-	grep -q 'is missing or empty' $(COV_DIR)/runs/top.txt && rc=1; \
-	[ $$rc = 0 ] || { echo "coverage: a test list is missing or empty"; exit 1; }
+	! grep -q 'is missing or empty' $(COV_DIR)/runs/top.txt
+
+$(UNITS:%=coverage-run-unit-%): coverage-run-unit-%: coverage-build-unit-%
+	@rm -rf $(COV_DIR)/dat/unit_$* $(COV_DIR)/logs/unit_$* $(COV_DIR)/runs/unit_$*.txt
+	@mkdir -p $(COV_DIR)/dat/unit_$* $(COV_DIR)/runs
+	@dv/scripts/run_tests.sh cov-unit-$* dv/unit/$*/tests.list $(KNOWN) $(COV_DIR)/logs/unit_$* $(JOBS) \
+	  "$(COV_DIR)/vl/bya_$*_tb/Vbya_$*_tb +TEST={test} +SEED={seed} $(call COV_RUN_FLAGS,unit_$*)" \
+	  > $(COV_DIR)/runs/unit_$*.txt; \
+	echo "coverage: $$(tail -1 $(COV_DIR)/runs/unit_$*.txt)"; \
+	! grep -q 'is missing or empty' $(COV_DIR)/runs/unit_$*.txt
+
+# ============================================================================
+# Merge and report
+# ============================================================================
+# The digests are compared with the logs of make test, so in a line that
+# runs both, the report waits for the top-level list.
+ifneq ($(filter test test-top,$(MAKECMDGOALS)),)
+coverage-dcls: | test-top
+endif
+
+coverage-dcls: coverage-run-top $(UNITS:%=coverage-run-unit-%) $(TOP_TESTS)
 	@files=""; \
-	for run in $(COV_DIR)/runs/*.txt; do \
-	  name=$$(basename $$run .txt); \
+	for name in $(COV_RUNS); do \
 	  while read -r _ verdict test _ seed _; do \
 	    [ "$$verdict" = PASS ] && files="$$files $(COV_DIR)/dat/$$name/$${test}_$${seed}.dat"; \
-	  done < <(grep -E '^cov-[A-Za-z0-9_-]+ PASS ' $$run); \
+	  done < <(grep -E '^cov-[A-Za-z0-9_-]+ PASS ' $(COV_DIR)/runs/$$name.txt); \
 	done; \
 	[ -n "$$files" ] || { echo "coverage: no passing run to merge"; exit 1; }; \
 	for f in $$files; do test -s $$f || { echo "coverage: missing $$f"; exit 1; }; done; \
@@ -254,39 +269,51 @@ COV_VOTER_GROUPS  ?= 4
 COV_VOTER_WAIVERS := dv/voter/coverage_waivers.txt
 COV_VOTER_PREFIX  := rtl/bya_voter
 COV_VOTER_TESTS   := $(COV_VOTER_DIR)/tests.list
+COV_VOTER_POINT_ARGS  = $(foreach groups,$(COV_VOTER_GROUPS),$(COV_VOTER_DIR)/runs/g$(groups).txt \
+                          $(COV_VOTER_DIR)/logs/g$(groups))
+COV_VOTER_DIGEST_ARGS = $(foreach groups,$(COV_VOTER_GROUPS),$(BUILD)/logs/voter_g$(groups)_vl \
+                          $(COV_VOTER_DIR)/logs/g$(groups))
 
-.PHONY: coverage-voter coverage-voter-build coverage-voter-points coverage-voter-digests
+COV_VOTER_BUILDS  := $(COV_VOTER_GROUPS:%=coverage-voter-build-g%)
+COV_VOTER_RUNS    := $(COV_VOTER_GROUPS:%=coverage-voter-run-g%)
 
-coverage: coverage-voter
+.PHONY: coverage-voter coverage-voter-build coverage-voter-list coverage-voter-points \
+        coverage-voter-digests $(COV_VOTER_BUILDS) $(COV_VOTER_RUNS)
 
-coverage-voter-build:
+coverage-voter-build: $(COV_VOTER_BUILDS)
+
+$(COV_VOTER_BUILDS): coverage-voter-build-g%:
 	@mkdir -p $(COV_VOTER_DIR)/vl
-	@set -e; for groups in $(COV_VOTER_GROUPS); do \
-	  echo "$(VERILATOR) coverage build voter GROUPS=$$groups"; \
-	  $(VERILATOR) $(COV_BUILD_FLAGS) --Mdir $(COV_VOTER_DIR)/vl/g$$groups -o Vbya_voter_tb \
-	    --top-module bya_voter_tb +define+BYA_VOTER_GROUPS=$$groups \
-	    -f $(VOTER_RTL_F) -f $(VOTER_CHK_F) -f $(VOTER_TB_F) \
-	    > $(COV_VOTER_DIR)/vl/g$$groups.log 2>&1 || { tail -40 $(COV_VOTER_DIR)/vl/g$$groups.log; exit 1; }; \
-	done
+	@echo "$(VERILATOR) coverage build voter GROUPS=$*"
+	@$(VERILATOR) $(COV_BUILD_FLAGS) --Mdir $(COV_VOTER_DIR)/vl/g$* -o Vbya_voter_tb \
+	  --top-module bya_voter_tb +define+BYA_VOTER_GROUPS=$* \
+	  -f $(VOTER_RTL_F) -f $(VOTER_CHK_F) -f $(VOTER_TB_F) \
+	  > $(COV_VOTER_DIR)/vl/g$*.log 2>&1 || { tail -40 $(COV_VOTER_DIR)/vl/g$*.log; exit 1; }
 
 # The fixed lists are run, without the extra seeds of make test SEEDS=N.
 # A failing run that is not a known failure fails the target as well, so
 # that a coverage build which behaves unlike the test build is seen.
-coverage-voter: coverage-voter-build
-	@rm -rf $(COV_VOTER_DIR)/dat $(COV_VOTER_DIR)/runs $(COV_VOTER_DIR)/logs
-	@mkdir -p $(COV_VOTER_DIR)/runs
+coverage-voter-list:
+	@mkdir -p $(COV_VOTER_DIR)
 	@cat $(VOTER_LISTS) > $(COV_VOTER_TESTS)
+
+$(COV_VOTER_RUNS): coverage-voter-run-g%: coverage-voter-build-g% coverage-voter-list
+	@rm -rf $(COV_VOTER_DIR)/dat/g$* $(COV_VOTER_DIR)/logs/g$* $(COV_VOTER_DIR)/runs/g$*.txt
+	@mkdir -p $(COV_VOTER_DIR)/dat/g$* $(COV_VOTER_DIR)/runs
 	@rc=0; \
-	for groups in $(COV_VOTER_GROUPS); do \
-	  mkdir -p $(COV_VOTER_DIR)/dat/g$$groups; \
-	  dv/scripts/run_tests.sh cov-voter-g$$groups $(COV_VOTER_TESTS) $(VOTER_KNOWN) \
-	    $(COV_VOTER_DIR)/logs/g$$groups $(JOBS) \
-	    "$(COV_VOTER_DIR)/vl/g$$groups/Vbya_voter_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS) +verilator+coverage+file+$(COV_VOTER_DIR)/dat/g$$groups/{test}_{seed}.dat" \
-	    > $(COV_VOTER_DIR)/runs/g$$groups.txt || rc=1; \
-	  echo "coverage: $$(tail -1 $(COV_VOTER_DIR)/runs/g$$groups.txt)"; \
-	  grep -E '^cov-voter-g[0-9]+ (FAIL|XPASS) ' $(COV_VOTER_DIR)/runs/g$$groups.txt | sed 's/^/coverage: /'; \
-	done; \
+	dv/scripts/run_tests.sh cov-voter-g$* $(COV_VOTER_TESTS) $(VOTER_KNOWN) $(COV_VOTER_DIR)/logs/g$* $(JOBS) \
+	  "$(COV_VOTER_DIR)/vl/g$*/Vbya_voter_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS) +verilator+coverage+file+$(COV_VOTER_DIR)/dat/g$*/{test}_{seed}.dat" \
+	  > $(COV_VOTER_DIR)/runs/g$*.txt || rc=1; \
+	echo "coverage: $$(tail -1 $(COV_VOTER_DIR)/runs/g$*.txt)"; \
+	grep -E '^cov-voter-g[0-9]+ (FAIL|XPASS) ' $(COV_VOTER_DIR)/runs/g$*.txt | sed 's/^/coverage: /'; \
 	[ $$rc = 0 ] || { echo "coverage: a voter run failed or a list is missing"; exit 1; }
+
+# The digests are compared with the logs of make test-voter-vl
+ifneq ($(filter test test-voter test-voter-vl,$(MAKECMDGOALS)),)
+coverage-voter: | test-voter-vl
+endif
+
+coverage-voter: $(COV_VOTER_RUNS)
 	@files=""; \
 	for groups in $(COV_VOTER_GROUPS); do \
 	  while read -r _ verdict test _ seed _; do \
@@ -307,21 +334,19 @@ coverage-voter: coverage-voter-build
 	python3 -c "$$COVERAGE_SUMMARY" $(COV_VOTER_DIR)/merged.info $(COV_VOTER_WAIVERS) \
 	  $(COV_VOTER_PREFIX) $(COV_SKIP_PREFIX) $(COV_MIN) | tee $(COV_VOTER_DIR)/summary.txt; \
 	[ $${PIPESTATUS[0]} = 0 ] || rc=1; \
-	$(MAKE) --no-print-directory coverage-voter-points | tee $(COV_VOTER_DIR)/cover_points.txt; \
-	[ $${PIPESTATUS[0]} = 0 ] || rc=1; \
-	$(MAKE) --no-print-directory coverage-voter-digests | tee $(COV_VOTER_DIR)/digests.txt; \
-	[ $${PIPESTATUS[0]} = 0 ] || rc=1; \
+	python3 -c "$$COVER_POINT_SUMMARY" $(COV_VOTER_WAIVERS) $(COV_VOTER_POINT_ARGS) \
+	  | tee $(COV_VOTER_DIR)/cover_points.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
+	python3 -c "$$VOTER_DIGEST_COMPARE" $(COV_VOTER_TESTS) $(COV_VOTER_DIGEST_ARGS) \
+	  | tee $(COV_VOTER_DIR)/digests.txt; [ $${PIPESTATUS[0]} = 0 ] || rc=1; \
 	exit $$rc
 
 # Cover points of the last voter run
 coverage-voter-points:
-	@python3 -c "$$COVER_POINT_SUMMARY" $(COV_VOTER_WAIVERS) \
-	  $(foreach groups,$(COV_VOTER_GROUPS),$(COV_VOTER_DIR)/runs/g$(groups).txt $(COV_VOTER_DIR)/logs/g$(groups))
+	@python3 -c "$$COVER_POINT_SUMMARY" $(COV_VOTER_WAIVERS) $(COV_VOTER_POINT_ARGS)
 
 # Port digests of the last voter run against the logs of make test-voter
 coverage-voter-digests:
-	@python3 -c "$$VOTER_DIGEST_COMPARE" $(COV_VOTER_TESTS) \
-	  $(foreach groups,$(COV_VOTER_GROUPS),$(BUILD)/logs/voter_g$(groups)_vl $(COV_VOTER_DIR)/logs/g$(groups))
+	@python3 -c "$$VOTER_DIGEST_COMPARE" $(COV_VOTER_TESTS) $(COV_VOTER_DIGEST_ARGS)
 
 # ----------------------------------------------------------------------------
 # Sum of the cover point counts of the passing runs

@@ -22,9 +22,29 @@ FORMAL_TASKS := \
 # The sensor voter's tasks run in the same pool
 include $(FORMAL_DIR)/voter/formal_voter.mk
 
+FORMAL_ALL     := $(FORMAL_TASKS) $(FORMAL_VOTER_TASKS)
+
+# Started first, because each takes several minutes alone
+FORMAL_LONG    := bya_replay_log:replay voter/bya_voter_vote_value:vote_full
+
 .PHONY: formal
 
+# Each task runs in its own folder as a job of its own, so that under make -j
+# the proofs share the job slots with the test lists. The verdicts are then
+# printed in the order of the lists.
 formal:
-	@mkdir -p $(FORMAL_BUILD)/voter
-	@FORMAL_BUILD=$(FORMAL_BUILD) $(FORMAL_DIR)/run_formal.sh $(FORMAL_TIMEOUT) $(FORMAL_JOBS) \
-	  $(FORMAL_TASKS) $(FORMAL_VOTER_TASKS)
+	@for job in $(filter $(FORMAL_LONG),$(FORMAL_ALL)) $(filter-out $(FORMAL_LONG),$(FORMAL_ALL)); do \
+	  name=$$(echo $$job | tr ':/' '__'); \
+	  mkdir -p $(FORMAL_BUILD)/$$name/voter; \
+	  echo "FORMAL_BUILD=$(FORMAL_BUILD)/$$name $(FORMAL_DIR)/run_formal.sh $(FORMAL_TIMEOUT) 1 $$job" \
+	    "> $(FORMAL_BUILD)/$$name.txt 2>&1"; \
+	done | $(FORMAL_ROOT)/dv/scripts/run_jobs.sh $(FORMAL_JOBS); \
+	for job in $(FORMAL_ALL); do \
+	  name=$$(echo $$job | tr ':/' '__'); \
+	  grep -m1 -E '^(PASS|FAIL) ' $(FORMAL_BUILD)/$$name.txt 2> /dev/null \
+	    || echo "FAIL $${job%%:*} $${job##*:}: no verdict"; \
+	done | tee $(FORMAL_BUILD)/summary.txt; \
+	passed=$$(grep -c '^PASS' $(FORMAL_BUILD)/summary.txt); \
+	failed=$$(grep -c -v '^PASS' $(FORMAL_BUILD)/summary.txt); \
+	echo "formal: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]

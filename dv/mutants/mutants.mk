@@ -62,11 +62,13 @@ mutants:
 	for pid in $$pids; do wait $$pid || rc=1; done; \
 	cat $(BUILD)/mutants/rows/base_*.txt 2> /dev/null; \
 	[ $$rc = 0 ] || { echo "mutants: a baseline could not run"; exit 1; }; \
-	printf '%s\n' $$ids | JOBS=$(MUTANT_ROW_JOBS) MUTANT_LIST_JOBS=$(MUTANT_LIST_JOBS) xargs -P $(MUTANT_PARALLEL) -n 1 sh -c \
-	  'dv/mutants/run.sh "$$1" --table $(MUTANT_TABLE) --build $(BUILD) > $(BUILD)/mutants/rows/$$1.txt 2>&1 \
-	     || echo fail > $(BUILD)/mutants/rows/$$1.failed; cat $(BUILD)/mutants/rows/$$1.txt' row; \
+	for id in $$ids; do \
+	  echo "JOBS=$(MUTANT_ROW_JOBS) MUTANT_LIST_JOBS=$(MUTANT_LIST_JOBS) dv/mutants/run.sh $$id --table $(MUTANT_TABLE)" \
+	    "--build $(BUILD) > $(BUILD)/mutants/rows/$$id.txt 2>&1 || echo fail > $(BUILD)/mutants/rows/$$id.failed;" \
+	    "cat $(BUILD)/mutants/rows/$$id.txt"; \
+	done | dv/scripts/run_jobs.sh $(MUTANT_PARALLEL); \
 	! ls $(BUILD)/mutants/rows/*.failed > /dev/null 2>&1 || { echo "mutants: a run could not finish"; exit 1; }
-	@$(MAKE) --no-print-directory mutants-report
+	@$(MUTANT_VERDICT)
 
 # Where each row's line stands now; moved and vanished lines are listed
 mutants-locate:
@@ -80,8 +82,10 @@ mutants-locate:
 
 # Verdict over the table as it stands, without running anything
 mutants-report:
-	@awk -F'\t' -v units=" $(MUTANT_UNITS) " -v max=$(MUTANT_MAX_WAIVED) ' \
-	  FILENAME != table && NF && $$0 !~ /^#/ { \
+	@$(MUTANT_VERDICT)
+
+MUTANT_VERDICT = awk -F'\t' -v units=" $(MUTANT_UNITS) " -v max=$(MUTANT_MAX_WAIVED) ' \
+	  FILENAME != table && NF && $$0 !~ /^\#/ { \
 	    split($$0, f, /[ \t]+/); reason = $$0; sub(/^[^ \t]+[ \t]+/, "", reason); \
 	    if (reason == $$0 || reason == "") { print "mutants: entry without a reason: " $$0; bad = 1 } \
 	    if (FILENAME == open) opened[f[1]] = 1; else waived[f[1]] = 1; next } \

@@ -64,6 +64,7 @@ help:
 	@echo "make equiv   equivalence of each routed netlist with its RTL"
 	@echo "make gls     synthesized netlist: one top-level test and a reset check from X"
 	@echo "make test SEEDS=N  adds N seeds of the random fault campaign"
+	@echo "make -k -j N GOALS  runs the parts of the goals side by side on N jobs"
 
 # ============================================================================
 # Lint

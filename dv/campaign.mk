@@ -24,7 +24,7 @@ $(CAMPAIGN_LIST): campaign-seeds-force
 	done
 
 # Campaign alone, on Verilator: the fixed seeds and any extra ones
-test-campaign: test-build $(if $(strip $(SEEDS)),$(CAMPAIGN_LIST))
+test-campaign: test-build-top $(if $(strip $(SEEDS)),$(CAMPAIGN_LIST))
 	@cat dv/tests/top_tests_campaign.list $(if $(strip $(SEEDS)),$(CAMPAIGN_LIST)) \
 	  > $(BUILD)/campaign_run.list
 	dv/scripts/run_tests.sh campaign-verilator $(BUILD)/campaign_run.list $(KNOWN) \

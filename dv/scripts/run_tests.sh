@@ -34,7 +34,8 @@ grep -v -E '^\s*(#|$)' "$list" | while read -r test seed _; do
   echo "bash -c \"\$RUN_ONE\" $test ${seed:-1}"
 done | "$(dirname "$0")/run_jobs.sh" "$jobs"
 
-# Results
+# Results, with the unexpected failures also listed in the log folder
+: > "$logdir/failed.txt"
 passed=0
 failed=0
 known_failed=0
@@ -64,6 +65,7 @@ while read -r test seed _; do
     echo "$label KNOWN-FAIL $test seed $seed (rc $rc, log $log)"
   else
     failed=$((failed + 1))
+    echo "$test $seed" >> "$logdir/failed.txt"
     echo "$label FAIL $test seed $seed (rc $rc, log $log)"
     tail -n 15 "$log" | sed 's/^/    /'
   fi

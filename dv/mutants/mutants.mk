@@ -30,6 +30,16 @@ MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' KNOWN=$(KNOWN) \
                   VOTER_KNOWN='$(VOTER_KNOWN)' MUTANT_VOTER_LISTS='$(VOTER_LISTS)' \
                   MUTANT_VL_BUILD_FLAGS='$(VL_BUILD_FLAGS)' MUTANT_VL_RUN_FLAGS='$(VL_RUN_FLAGS)'
 
+# In a line that also runs make test, each bench's baseline is taken from
+# the simulator's run of the same list there instead of being run again.
+# The voter's bench is built with four groups, as run.sh builds it.
+MUTANT_BASE_LOGS :=
+ifneq ($(and $(MUTANT_SIM),$(filter test,$(MAKECMDGOALS))),)
+MUTANT_BASE_LOGS := top:$(BUILD)/logs/top_sim $(foreach unit,$(UNITS),$(unit):$(BUILD)/logs/unit_$(unit)_sim) \
+                    voter:$(BUILD)/logs/voter_g4_sim
+mutants: | test-sim test-voter-sim
+endif
+
 .PHONY: mutants mutants-report mutants-locate
 
 # ============================================================================
@@ -56,7 +66,8 @@ mutants:
 	benches=$$(for id in $$ids; do dv/mutants/run.sh $$id --bench --table $(MUTANT_TABLE); done | sort -u | grep -v -x none); \
 	export $(MUTANT_ENV); rc=0; pids=""; \
 	for bench in $$benches; do \
-	  JOBS=$(JOBS) dv/mutants/run.sh base $$bench --build $(BUILD) \
+	  from=$$(printf '%s\n' $(MUTANT_BASE_LOGS) | sed -n "s|^$$bench:||p"); \
+	  JOBS=$(JOBS) dv/mutants/run.sh base $$bench --build $(BUILD) $${from:+--from $$from} \
 	    > $(BUILD)/mutants/rows/base_$$bench.txt 2>&1 & pids="$$pids $$!"; \
 	done; \
 	for pid in $$pids; do wait $$pid || rc=1; done; \

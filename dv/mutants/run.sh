@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : apply one mutant to a copy and run its tests
 # ============================================================================
-# Usage: run.sh ID | base BENCH [--table FILE] [--build DIR] [--remove REASON] [--locate] [--bench]
+# Usage: run.sh ID | base BENCH [--from LOGDIR] [--table FILE] [--build DIR] [--remove REASON] [--locate] [--bench]
 set -uo pipefail
 shopt -u patsub_replacement 2> /dev/null || true
 export LC_ALL=C
@@ -21,6 +21,7 @@ build=build
 remove_reason=""
 locate_only=0
 bench_only=0
+from=""
 while [ $# -gt 0 ]; do
   case $1 in
     --table) table=$2; shift 2 ;;
@@ -28,6 +29,7 @@ while [ $# -gt 0 ]; do
     --remove) remove_reason=$2; shift 2 ;;
     --locate) locate_only=1; shift ;;
     --bench) bench_only=1; shift ;;
+    --from) from=$2; shift 2 ;;
     *) echo "run.sh: unknown argument $1" >&2; exit 2 ;;
   esac
 done
@@ -145,7 +147,23 @@ list_of() {
 # ============================================================================
 # Baseline of a bench
 # ============================================================================
-# Tests that fail on an unchanged copy are not taken as kills
+# Tests that fail on an unchanged copy are not taken as kills. With --from,
+# the failures are those of a run of the bench's list on the same sources
+# and simulator, such as make test's, in which every test must have run.
+if [ "$id" = base ] && [ -n "$from" ]; then
+  dir=$build/mutants/base_$bench_arg
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  list=$(list_of "$bench_arg" "$dir")
+  [ -f "$dir/$list" ] && list=$dir/$list
+  [ -f "$from/failed.txt" ] || { echo "run.sh: base $bench_arg: $from holds no finished run"; exit 1; }
+  while read -r test seed _; do
+    [ -f "$from/${test}_${seed:-1}.log.rc" ] || { echo "run.sh: base $bench_arg: $test seed ${seed:-1} not run in $from"; exit 1; }
+  done < <(grep -v -E '^\s*(#|$)' "$list")
+  cp "$from/failed.txt" "$dir/failed.txt"
+  echo "run.sh: baseline of $bench_arg taken from $from, $(wc -l < "$dir/failed.txt") failed"
+  exit 0
+fi
 if [ "$id" = base ]; then
   dir=$build/mutants/base_$bench_arg
   make_copy "$dir"

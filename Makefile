@@ -19,11 +19,12 @@ KNOWN      := dv/tests/known_failures.list
 UNITS      := sync_ctrl store_fifo
 
 # Parts of each goal, which make -j runs side by side. A block's make
-# include appends its own targets to these lists.
+# include appends its own targets to these lists. Parts behind the longest
+# builds come first, because make starts the parts in this order.
 LINT_PARTS     := lint-verilator lint-slang lint-voter
 ELAB_PARTS     := elab-dcls elab-voter
-TEST_PARTS     := test-unit test-top test-sim core-smoke test-voter-vl test-voter-sim
-COVERAGE_PARTS := coverage-dcls coverage-voter
+TEST_PARTS     := test-voter-vl test-top test-unit core-smoke test-voter-sim test-sim
+COVERAGE_PARTS := coverage-voter coverage-dcls
 
 .DEFAULT_GOAL := all
 

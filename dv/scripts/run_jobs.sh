@@ -3,10 +3,8 @@
 # run_jobs.sh : run shell commands side by side as make jobs
 # ============================================================================
 # Usage: run_jobs.sh JOBS < COMMANDS
-# Each line of standard input is one command. Under a parallel make the
-# commands take their slots from its job server, so that every list run by
-# the CI line shares the machine's cores, and JOBS is not used. Otherwise
-# JOBS commands run at a time. The exit code is 0 when every command ended 0.
+# Under a parallel make the commands take their slots from its job server
+# and JOBS is not used, so that every list of the CI line shares the cores.
 set -u
 
 jobs=$1

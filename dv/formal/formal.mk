@@ -31,12 +31,14 @@ FORMAL_LONG    := bya_replay_log:replay voter/bya_voter_vote_value:vote_full
 
 # Each task runs in its own folder as a job of its own, so that under make -j
 # the proofs share the job slots with the test lists. The verdicts are then
-# printed in the order of the lists.
+# printed in the order of the lists. SymbiYosys is not given the job server,
+# because it would hold the induction step of a proof until a further slot
+# came free, and that wait counts against the proof's time limit.
 formal:
 	@for job in $(filter $(FORMAL_LONG),$(FORMAL_ALL)) $(filter-out $(FORMAL_LONG),$(FORMAL_ALL)); do \
 	  name=$$(echo $$job | tr ':/' '__'); \
 	  mkdir -p $(FORMAL_BUILD)/$$name/voter; \
-	  echo "FORMAL_BUILD=$(FORMAL_BUILD)/$$name $(FORMAL_DIR)/run_formal.sh $(FORMAL_TIMEOUT) 1 $$job" \
+	  echo "MAKEFLAGS= FORMAL_BUILD=$(FORMAL_BUILD)/$$name $(FORMAL_DIR)/run_formal.sh $(FORMAL_TIMEOUT) 1 $$job" \
 	    "> $(FORMAL_BUILD)/$$name.txt 2>&1"; \
 	done | $(FORMAL_ROOT)/dv/scripts/run_jobs.sh $(FORMAL_JOBS); \
 	for job in $(FORMAL_ALL); do \

@@ -22,7 +22,7 @@ FORMAL_TASKS := \
 # The sensor voter's tasks run in the same pool
 include $(FORMAL_DIR)/voter/formal_voter.mk
 
-FORMAL_ALL     := $(FORMAL_TASKS) $(FORMAL_VOTER_TASKS)
+FORMAL_ALL      = $(FORMAL_TASKS) $(FORMAL_VOTER_TASKS)
 
 # Started first, because each takes several minutes alone
 FORMAL_LONG    := bya_replay_log:replay voter/bya_voter_vote_value:vote_full

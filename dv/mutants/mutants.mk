@@ -36,6 +36,16 @@ MUTANT_ENV      = $(MUTANT_SIM_ENV) VERILATOR='$(VERILATOR)' KNOWN=$(KNOWN) \
                   MUTANT_VL_BENCHES='$(MUTANT_VL_BENCHES)' \
                   MUTANT_VL_BUILD_FLAGS='$(VL_BUILD_FLAGS)' MUTANT_VL_RUN_FLAGS='$(VL_RUN_FLAGS)'
 
+# In a line that also runs make test, each bench's baseline is taken from
+# the simulator's run of the same list there instead of being run again.
+# The voter's bench is built with four groups, as run.sh builds it.
+MUTANT_BASE_LOGS :=
+ifneq ($(and $(MUTANT_SIM),$(filter test,$(MAKECMDGOALS))),)
+MUTANT_BASE_LOGS := top:$(BUILD)/logs/top_sim $(foreach unit,$(UNITS),$(unit):$(BUILD)/logs/unit_$(unit)_sim) \
+                    voter:$(BUILD)/logs/voter_g4_sim
+mutants: | test-sim test-voter-sim
+endif
+
 .PHONY: mutants mutants-report mutants-locate
 
 # ============================================================================
@@ -62,17 +72,20 @@ mutants:
 	benches=$$(for id in $$ids; do dv/mutants/run.sh $$id --bench --table $(MUTANT_TABLE); done | sort -u | grep -v -x none); \
 	export $(MUTANT_ENV); rc=0; pids=""; \
 	for bench in $$benches; do \
-	  JOBS=$(JOBS) dv/mutants/run.sh base $$bench --build $(BUILD) \
+	  from=$$(printf '%s\n' $(MUTANT_BASE_LOGS) | sed -n "s|^$$bench:||p"); \
+	  JOBS=$(JOBS) dv/mutants/run.sh base $$bench --build $(BUILD) $${from:+--from $$from} \
 	    > $(BUILD)/mutants/rows/base_$$bench.txt 2>&1 & pids="$$pids $$!"; \
 	done; \
 	for pid in $$pids; do wait $$pid || rc=1; done; \
 	cat $(BUILD)/mutants/rows/base_*.txt 2> /dev/null; \
 	[ $$rc = 0 ] || { echo "mutants: a baseline could not run"; exit 1; }; \
-	printf '%s\n' $$ids | JOBS=$(MUTANT_ROW_JOBS) MUTANT_LIST_JOBS=$(MUTANT_LIST_JOBS) xargs -P $(MUTANT_PARALLEL) -n 1 sh -c \
-	  'dv/mutants/run.sh "$$1" --table $(MUTANT_TABLE) --build $(BUILD) > $(BUILD)/mutants/rows/$$1.txt 2>&1 \
-	     || echo fail > $(BUILD)/mutants/rows/$$1.failed; cat $(BUILD)/mutants/rows/$$1.txt' row; \
+	for id in $$ids; do \
+	  echo "JOBS=$(MUTANT_ROW_JOBS) MUTANT_LIST_JOBS=$(MUTANT_LIST_JOBS) dv/mutants/run.sh $$id --table $(MUTANT_TABLE)" \
+	    "--build $(BUILD) > $(BUILD)/mutants/rows/$$id.txt 2>&1 || echo fail > $(BUILD)/mutants/rows/$$id.failed;" \
+	    "cat $(BUILD)/mutants/rows/$$id.txt"; \
+	done | dv/scripts/run_jobs.sh $(MUTANT_PARALLEL); \
 	! ls $(BUILD)/mutants/rows/*.failed > /dev/null 2>&1 || { echo "mutants: a run could not finish"; exit 1; }
-	@$(MAKE) --no-print-directory mutants-report
+	@$(MUTANT_VERDICT)
 
 # Where each row's line stands now; moved and vanished lines are listed
 mutants-locate:
@@ -86,8 +99,10 @@ mutants-locate:
 
 # Verdict over the table as it stands, without running anything
 mutants-report:
-	@awk -F'\t' -v units=" $(MUTANT_UNITS) " -v max=$(MUTANT_MAX_WAIVED) ' \
-	  FILENAME != table && NF && $$0 !~ /^#/ { \
+	@$(MUTANT_VERDICT)
+
+MUTANT_VERDICT = awk -F'\t' -v units=" $(MUTANT_UNITS) " -v max=$(MUTANT_MAX_WAIVED) ' \
+	  FILENAME != table && NF && $$0 !~ /^\#/ { \
 	    split($$0, f, /[ \t]+/); reason = $$0; sub(/^[^ \t]+[ \t]+/, "", reason); \
 	    if (reason == $$0 || reason == "") { print "mutants: entry without a reason: " $$0; bad = 1 } \
 	    if (FILENAME == open) opened[f[1]] = 1; else waived[f[1]] = 1; next } \

@@ -21,9 +21,7 @@ fi
 
 # Run every listed test
 export TEMPLATE="$template" LOGDIR="$logdir"
-grep -v -E '^\s*(#|$)' "$list" | while read -r test seed _; do
-  echo "$test ${seed:-1}"
-done | xargs -P "$jobs" -L 1 bash -c '
+export RUN_ONE='
   test=$0
   seed=$1
   cmd=${TEMPLATE//\{test\}/$test}
@@ -32,8 +30,12 @@ done | xargs -P "$jobs" -L 1 bash -c '
   timeout "${TEST_WALL_LIMIT:-900}" bash -c "$cmd" > "$log" 2>&1
   echo $? > "$log.rc"
 '
+grep -v -E '^\s*(#|$)' "$list" | while read -r test seed _; do
+  echo "bash -c \"\$RUN_ONE\" $test ${seed:-1}"
+done | "$(dirname "$0")/run_jobs.sh" "$jobs"
 
-# Results
+# Results, with the unexpected failures also listed in the log folder
+: > "$logdir/failed.txt"
 passed=0
 failed=0
 known_failed=0
@@ -63,6 +65,7 @@ while read -r test seed _; do
     echo "$label KNOWN-FAIL $test seed $seed (rc $rc, log $log)"
   else
     failed=$((failed + 1))
+    echo "$test $seed" >> "$logdir/failed.txt"
     echo "$label FAIL $test seed $seed (rc $rc, log $log)"
     tail -n 15 "$log" | sed 's/^/    /'
   fi

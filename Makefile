@@ -38,6 +38,7 @@ include tools/signoff.mk
 -include dv/mutants/mutants.mk
 -include dv/campaign.mk
 include dv/voter/voter.mk
+include dv/foc/foc.mk
 
 VERILATOR       ?= verilator
 SLANG           ?= slang

@@ -26,6 +26,11 @@ endif
 
 .PHONY: lint-foc elab-foc test-foc test-foc-build test-foc-vl test-foc-sim foc-seeds-force
 
+# Parts of the CI goals, run side by side with the other blocks' parts
+LINT_PARTS       += lint-foc
+ELAB_PARTS       += elab-foc
+TEST_PARTS       += test-foc-vl test-foc-sim test-foc-units
+
 # ============================================================================
 # Lint
 # ============================================================================

@@ -83,10 +83,11 @@ current-loop controller of the pitch motors (see
 |------------------|--------------|
 | `make lint`      | Verilator -Wall and slang on the RTL, with and without the bound checkers; any slang warning outside two waived rules fails |
 | `make elab`      | Synthesis front end: no latch, loop, undriven or multiply driven net |
-| `make test`      | Unit and top-level tests and the core models' smoke tests on Verilator (random start state) and on the simulator (from X), and the voter's tests at 4 and 8 groups; `SEEDS=N` adds campaign seeds and voter random seeds |
+| `make test`      | Unit and top-level tests and the core models' smoke tests on Verilator (random start state) and on the simulator (from X), the voter's tests at 4 and 8 groups, and the controller's tests at 3 and 4 axes with its unit benches; `SEEDS=N` adds campaign seeds and random seeds of both companion blocks |
 | `make coverage`  | Line and branch coverage of each block's RTL (90 % each), the test plans' cover points, and the port digests of the coverage build against the test build |
 | `make formal`    | SymbiYosys proofs at small sizes, all unbounded, and their cover points |
 | `make mutants`   | The deliberate one-line RTL faults of dv/mutants/mutants.tsv against their tests, 30 rows per block |
+| `make lint-foc`, `make test-foc` (likewise `-voter`) | One block's lint or tests alone |
 | `make model`     | Murphi models of the epoch protocol and the load path (outside CI) |
 | `make synth`     | Synthesis of the whole block at 575 MHz on ASAP7 (outside CI) |
 | `make pnr`       | Layout of each unit at the slow and fast corners (outside CI) |
@@ -100,8 +101,12 @@ current-loop controller of the pitch motors (see
 The test command of this project, which CI runs, is:
 
 ```
-make lint elab test coverage formal mutants FORMAL_JOBS=6
+make -k -j "$(nproc)" --output-sync=target formal test coverage mutants lint elab
 ```
+
+The goals are split into parts (a Verilator build, a test list, a proof, a
+mutant row) that make runs side by side on every core, and each part's
+output is printed whole when it ends.
 
 The tools behind each step and their versions are listed in the tools/
 folder (Tools of the flow, sections 1 and 2). The layout is made unit by

@@ -463,12 +463,16 @@ fault equivalent.
 5 Continuous integration
 ========================
 
-CI runs ``make lint elab test coverage formal mutants FORMAL_JOBS=6`` on a
-clean clone, for both blocks. The line was last run on this 8-core machine
-with both blocks and passed in 3,347 s (about 56 minutes, with other builds
-running on the machine for part of it) with 1,077 tests passed and none
-failed: 318 top-level, 37 and 38 unit and 21 core-model smoke tests of the
-checker and 58 voter tests at each of two sizes, on each simulator, and the
-coverage runs of both blocks. Its ``make formal`` passed 17 of 17 tasks, and
-its ``make mutants`` reported 51 rows killed, 7 proved equivalent and 2
-waived over both blocks' 60 rows.
+CI runs ``make -k -j "$(nproc)" --output-sync=target formal test coverage
+mutants lint elab`` on a clean clone, for all three blocks. Make runs the
+parts of the goals side by side (each Verilator build, test list, proof and
+mutant row is a job of its own) and prints each part's output whole when it
+ends. The line was last run on this 8-core machine on 2026-12-21 with the
+three blocks and passed in 2,426 s (about 40 minutes) with 1,369 tests
+passed and none failed: 318 top-level, 37 and 38 unit and 21 core-model
+smoke tests of the checker, 60 voter tests at each of two sizes, 66
+controller tests at each of two sizes and 10 runs of the controller's unit
+benches and model self-test, on each simulator, and the coverage runs of the
+checker and the voter. Its ``make formal`` passed 17 of 17 tasks, and its
+``make mutants`` reported 77 rows killed, 8 proved equivalent, 3 open and 2
+waived over the three blocks' 90 rows.

@@ -173,11 +173,10 @@ list of ``make test-voter-long``, whose one frame of 2^24 cycles takes
 minutes. The GROUPS = 8 build is not measured, since a second coverage
 build would double the build time in CI.
 
-The figures of the last run (``make test-voter coverage-voter JOBS=3``) are
-given in the following table. That run merged the 60 passing runs of the
-lists, and the coverage build and runs took 3 min 47 s on the shared
-machine under load. The package and the top level hold no counted line of
-their own.
+The figures of the last run (``make coverage`` in the CI line of
+2026-12-21, with the value unit's stage 2 reduced to selection) are given in
+the following table. That run merged the 60 passing runs of the lists. The
+package and the top level hold no counted line of their own.
 
 .. table:: Voter line and branch coverage (make coverage-voter)
 
@@ -189,8 +188,8 @@ their own.
    bya_voter_frame_seq.sv       69/69        20/20        0
    bya_voter_regs.sv            307/307      85/85        1
    bya_voter_vote.sv            142/142      56/56        0
-   bya_voter_vote_value.sv      142/142      25/25        0
-   Total                        749/749      226/226      1
+   bya_voter_vote_value.sv      161/161      27/27        0
+   Total                        768/768      228/228      1
    ============================ ============ ============ ========
 
 The waived point is the default arm of the group register case in the

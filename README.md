@@ -106,7 +106,9 @@ make -k -j "$(nproc)" --output-sync=target formal test coverage mutants lint ela
 
 The goals are split into parts (a Verilator build, a test list, a proof, a
 mutant row) that make runs side by side on every core, and each part's
-output is printed whole when it ends.
+output is printed whole when it ends. The CI line (`bash .ci/run` on a clean
+clone) with all three blocks last passed on 2026-12-21 in 2,426 s (about 40
+minutes) on the 8-core machine, with 1,369 tests passed and none failed.
 
 The tools behind each step and their versions are listed in the tools/
 folder (Tools of the flow, sections 1 and 2). The layout is made unit by
@@ -202,6 +204,7 @@ behaviour, each with its reason.
 | Unit synthesis margin before layout | Each unit is synthesized before its layout, and a unit that misses the clock by the synthesis layout estimate is stopped there. The state checkpoint passes this step by 2 ps and the replay log by 1 ps (`make pnr-unit-state_ckpt`, `make pnr-unit-replay_log`), although both meet the clock after layout by more than 170 ps, so a small change on their worst paths can stop their layout. |
 | Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
+| CI line on two cores | The line has been run on the 8-core machine only. On a 2-core machine make runs two parts at a time, and the CPU time of the parts suggests well over an hour; it has not been measured against the 120-minute limit. |
 | Interrupt lines in replay | Recorded lines stop at the trap's commit, so a handler that reads `mip` can see a different value in replay. |
 
 ## Sensor voter
@@ -285,8 +288,8 @@ Verification figures:
 |---|---|---|
 | Voter test lists at 4 and 8 groups, Verilator and simulator | 60 tests at each size, all passing on both, and the C register header checked against the testbench's own register map | `make test` (`make test-voter-header` for the header) |
 | Longest frame period, one frame of 2^24 cycles | passes at 4 and 8 groups on Verilator and on the simulator, 14 min 22 s at JOBS=3 | `make test-voter-long` |
-| Line and branch coverage of the voter's RTL | 100 % lines (768/768), 100 % branches (228/228), 1 point waived with its reason, against 90 %; port digests of all 58 runs equal to the test build's | `make coverage` |
-| Cover points of the voter's test plan | 39 of 39 hit over 58 passing runs, none waived | `make coverage` |
+| Line and branch coverage of the voter's RTL | 100 % lines (768/768), 100 % branches (228/228), 1 point waived with its reason, against 90 %; port digests of all 60 runs equal to the test build's | `make coverage` |
+| Cover points of the voter's test plan | 39 of 39 hit over 60 passing runs, none waived | `make coverage` |
 | Frame done exactly GROUPS + 8 cycles after each accepted tick, every other tick an overrun | proved (unbounded, 12- and 14-induction at one and two groups) | `make formal` |
 | Results change only at frame done, all groups together | proved (unbounded, PDR, two groups) | `make formal` |
 | Vote equals a sorted reference, deviations exact | proved (unbounded, 6-induction, 6-bit and 24-bit samples) | `make formal` |
@@ -306,7 +309,6 @@ verification, each with its reason.
 | Reach of the proofs | The frame, latch and clear proofs run at one and two groups, with reset only in the first cycle. At four and eight groups and for resets in mid-frame these properties are checked by the property checker in simulation. The vote proofs take the usable flags as free inputs. |
 | Sizes simulated | The tests run at four and eight groups. One group is checked by lint only. |
 | Counter ranges | An age counting up to 65,535 from a sample, and the wrap of FRAME_COUNT and OVERRUN_COUNT, are not reached by a test. A persistence count of 15 cannot be seen, because the channel latches out when it gets there. |
-| Time of the CI line | The CI line for both blocks took 3,347 s (about 56 minutes) on the 8-core machine, against an aim of about half an hour, with other builds running for part of it (`bash .ci/run`). The voter's testbench puts every test in one process, which the C++ compiler takes about five minutes to build, and it is built three times (two sizes and coverage). |
 
 ## Current-loop controller
 

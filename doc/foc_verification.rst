@@ -178,8 +178,8 @@ proves them equivalent.
 
 The controller's line and branch coverage, its cover points and port
 digests against a coverage build, and its SymbiYosys proofs have not been
-run. The netlist test on the synthesized netlist passed its reset check
-from X; its top-level test has not been run.
+run. On the synthesized netlist, ``iq_step`` and the reset check from X
+pass (``make gls BLOCK=foc``).
 
 5 Specification points settled by verification
 ==============================================

@@ -396,6 +396,7 @@ figure below names the make target that measured it.
 | Synthesis at 1,739 ps, ASAP7 slow corner | no negative slack | 45,046 cells, 10,303 registers, 7,239.3 um2; +4 ps by the layout estimate, -88.9 ps by ideal clocks before repair | `make synth BLOCK=foc` |
 | Layout of the whole controller at the WC and BC corners | every net routed, no DRC violation, no negative slack | 62,259 cells, 8,553.46 um2, 0 unrouted nets, 0 router DRC violations; setup +82.54 ps and hold +36.71 ps (WC), setup +593.45 ps and hold +6.75 ps (BC) | `make pnr BLOCK=foc` |
 | Routed netlist against its RTL | equal | equivalent | `make equiv BLOCK=foc` |
+| Synthesized netlist | one test and a reset check | iq_step passes, every control output known after reset from X | `make gls BLOCK=foc` |
 
 Verification figures (details in Biya Current-Loop Controller Verification
 Results):
@@ -417,7 +418,6 @@ are open, each with its reason.
 | Synthesis by ideal clocks | `make synth BLOCK=foc` meets the clock by the layout estimate (+4 ps) and after layout (+82.54 ps WC setup), but misses it by 88.9 ps by ideal clocks before repair. The worst paths are the PI's gain products (17 x 16 bits), the CORDIC iterations, whose direction bit fans out to every add and subtract of the stage, and the CORDIC's gain correction and the modulator's scaling multiply. They are to be split in the RTL. |
 | Coverage and proofs | The controller's line and branch coverage, cover points, port digests and SymbiYosys proofs have not been run. |
 | Open mutant rows | M69, M71 and M85 change only a reset value that no output can show (dv/mutants/open.txt). No miter of their units has been written to prove them equivalent. |
-| Netlist test | `make gls BLOCK=foc` passes its reset check from X; its top-level test on the netlist has not been run. |
 | Axes ready together | At most one sample arrives per cycle, so no two axes become ready in one cycle. The lowest-first choice of the issue and the stale flag of a step whose axis ran again cannot be reached from the ports, so no test exercises them. |
 | Sizes simulated | The tests run at three and four axes. One and two axes are checked by lint only. |
 | Settling limit | The step tests accept up to 30 PWM periods to settle. The specification states no settling target. |

@@ -35,6 +35,9 @@ endif
 .PHONY: lint-voter elab-voter test-voter test-voter-build test-voter-vl test-voter-sim \
         test-voter-header test-voter-long voter-seeds-force
 
+# The header check is a part of the CI goals beside the voter's lists
+TEST_PARTS       += test-voter-header
+
 # Runs a command once per size in the background, each with its output in
 # a file, and prints the outputs in size order once all have ended. The
 # command sees the size as $$groups. Fails when any size failed.

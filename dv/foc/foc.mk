@@ -15,9 +15,6 @@ FOC_TESTS        := $(BUILD)/foc/tests.list
 FOC_SEEDS_LIST   := $(BUILD)/foc/seeds.list
 FOC_VL_DIR       := $(BUILD)/vl/foc
 
-# Both sizes run at once, each with half of the jobs
-FOC_JOBS         := $(shell j=$$(( $(JOBS) / 2 )); echo $$(( j > 0 ? j : 1 )))
-
 # `make test-foc SEEDS=N` adds N seeds of every random test, from SEEDS_FROM on.
 SEEDS            ?=
 ifeq ($(origin SEEDS_FROM),undefined)
@@ -69,48 +66,38 @@ $(FOC_TESTS): $(FOC_LISTS) $(FOC_SEEDS_LIST)
 	@mkdir -p $(dir $@)
 	cat $(FOC_LISTS) $(FOC_SEEDS_LIST) > $@
 
-test-foc-build:
+# Each size is a build and two lists of its own, so that make runs them side
+# by side with the other parts of the CI goals
+FOC_SIZE_BUILDS  := $(FOC_TEST_AXES:%=test-foc-build-a%)
+FOC_SIZE_VL      := $(FOC_TEST_AXES:%=test-foc-vl-a%)
+FOC_SIZE_SIM     := $(FOC_TEST_AXES:%=test-foc-sim-a%)
+
+.PHONY: $(FOC_SIZE_BUILDS) $(FOC_SIZE_VL) $(FOC_SIZE_SIM)
+
+test-foc-build: $(FOC_SIZE_BUILDS)
+
+$(FOC_SIZE_BUILDS): test-foc-build-a%:
 	@mkdir -p $(FOC_VL_DIR)
-	@rc=0; \
-	for axes in $(FOC_TEST_AXES); do \
-	  echo "$(VERILATOR) controller testbench AXES=$$axes"; \
-	  ( $(VERILATOR) $(VL_BUILD_FLAGS) -j $(FOC_JOBS) --Mdir $(FOC_VL_DIR)/a$$axes \
-	      -o Vbya_foc_tb --top-module bya_foc_tb +define+BYA_FOC_AXES=$$axes \
-	      -f $(FOC_RTL_F) -f $(FOC_CHK_F) -f $(FOC_TB_F) \
-	      > $(FOC_VL_DIR)/a$$axes.log 2>&1 || { tail -40 $(FOC_VL_DIR)/a$$axes.log; exit 1; } ) & \
-	done; \
-	for job in $$(jobs -p); do wait $$job || rc=1; done; \
-	exit $$rc
+	@echo "$(VERILATOR) controller testbench AXES=$*"
+	@$(VERILATOR) $(VL_BUILD_FLAGS) --Mdir $(FOC_VL_DIR)/a$* -o Vbya_foc_tb --top-module bya_foc_tb \
+	  +define+BYA_FOC_AXES=$* -f $(FOC_RTL_F) -f $(FOC_CHK_F) -f $(FOC_TB_F) \
+	  > $(FOC_VL_DIR)/a$*.log 2>&1 || { tail -40 $(FOC_VL_DIR)/a$*.log; exit 1; }
 
 # Verilator from a random start state
-test-foc-vl: test-foc-build $(FOC_TESTS)
-	@mkdir -p $(BUILD)/logs
-	@rc=0; \
-	for axes in $(FOC_TEST_AXES); do \
-	  dv/scripts/run_tests.sh foc-a$$axes-verilator $(FOC_TESTS) $(FOC_KNOWN) \
-	    $(BUILD)/logs/foc_a$${axes}_vl $(FOC_JOBS) \
-	    "$(FOC_VL_DIR)/a$$axes/Vbya_foc_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)" \
-	    > $(BUILD)/logs/foc_a$${axes}_vl.summary 2>&1 & \
-	done; \
-	for job in $$(jobs -p); do wait $$job || rc=1; done; \
-	for axes in $(FOC_TEST_AXES); do cat $(BUILD)/logs/foc_a$${axes}_vl.summary; done; \
-	exit $$rc
+test-foc-vl: $(FOC_SIZE_VL)
+
+$(FOC_SIZE_VL): test-foc-vl-a%: test-foc-build-a% $(FOC_TESTS)
+	@dv/scripts/run_tests.sh foc-a$*-verilator $(FOC_TESTS) $(FOC_KNOWN) $(BUILD)/logs/foc_a$*_vl $(JOBS) \
+	  "$(FOC_VL_DIR)/a$*/Vbya_foc_tb +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)"
 
 # The simulator from X; PERIOD 65,535 runs for about 5 ms of simulated time
-test-foc-sim: SIM_TIMEOUT_TICKS = 20000000000
-test-foc-sim: $(FOC_TESTS)
-	@mkdir -p $(BUILD)/logs
-	@rc=0; \
-	for axes in $(FOC_TEST_AXES); do \
-	  dv/scripts/run_tests.sh foc-a$$axes-$(SIM_NAME) $(FOC_TESTS) $(FOC_KNOWN) \
-	    $(BUILD)/logs/foc_a$${axes}_sim $(FOC_JOBS) \
-	    "$(call SIM_RUN,bya_foc_tb,{seed}) +define+BYA_FOC_AXES=$$axes -f $(FOC_RTL_F) \
-	     -f $(FOC_CHK_F) -f $(FOC_TB_F) +TEST={test} +SEED={seed}" \
-	    > $(BUILD)/logs/foc_a$${axes}_sim.summary 2>&1 & \
-	done; \
-	for job in $$(jobs -p); do wait $$job || rc=1; done; \
-	for axes in $(FOC_TEST_AXES); do cat $(BUILD)/logs/foc_a$${axes}_sim.summary; done; \
-	exit $$rc
+test-foc-sim: $(FOC_SIZE_SIM)
+
+$(FOC_SIZE_SIM): SIM_TIMEOUT_TICKS = 20000000000
+$(FOC_SIZE_SIM): test-foc-sim-a%: $(FOC_TESTS)
+	@dv/scripts/run_tests.sh foc-a$*-$(SIM_NAME) $(FOC_TESTS) $(FOC_KNOWN) $(BUILD)/logs/foc_a$*_sim $(JOBS) \
+	  "$(call SIM_RUN,bya_foc_tb,{seed}) +define+BYA_FOC_AXES=$* -f $(FOC_RTL_F) \
+	   -f $(FOC_CHK_F) -f $(FOC_TB_F) +TEST={test} +SEED={seed}"
 
 # ----------------------------------------------------------------------------
 # Unit benches and the model's self-test
@@ -139,12 +126,12 @@ $(FOC_BENCHES:%=test-foc-build-%): test-foc-build-%:
 
 $(FOC_BENCHES:%=test-foc-vl-%): test-foc-vl-%: test-foc-build-%
 	@dv/scripts/run_tests.sh foc-$*-verilator $(FOC_BENCH_LIST_$*) $(FOC_KNOWN) \
-	  $(BUILD)/logs/foc_$*_vl $(FOC_JOBS) \
+	  $(BUILD)/logs/foc_$*_vl $(JOBS) \
 	  "$(FOC_VL_DIR)/$*/V$(FOC_BENCH_TOP_$*) +TEST={test} +SEED={seed} $(VL_RUN_FLAGS)"
 
 $(FOC_BENCHES:%=test-foc-sim-%): test-foc-sim-%:
 	@dv/scripts/run_tests.sh foc-$*-$(SIM_NAME) $(FOC_BENCH_LIST_$*) $(FOC_KNOWN) \
-	  $(BUILD)/logs/foc_$*_sim $(FOC_JOBS) \
+	  $(BUILD)/logs/foc_$*_sim $(JOBS) \
 	  "$(call SIM_RUN,$(FOC_BENCH_TOP_$*),{seed}) -f $(FOC_BENCH_F_$*) +TEST={test} +SEED={seed}"
 
 test-foc-units: $(FOC_BENCHES:%=test-foc-vl-%) $(FOC_BENCHES:%=test-foc-sim-%)

@@ -246,27 +246,17 @@ module bya_foc_pwm_chk
         !(gate_o[a][2*p] && gate_o[a][2*p+1]));
 
       // Both gates of the phase are off for the dead time before a turn-on
-      a_dead_time_both_high :
+      a_dead_time_high :
       assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
           gate_o[a][2*p]
       ) |-> off_run_q[a][2*p+1] >= RUN_W'(reg_pwm_cfg_q_i.dead_time) &&
           off_run_q[a][2*p] >= RUN_W'(reg_pwm_cfg_q_i.dead_time));
 
-      a_dead_time_both_low :
+      a_dead_time_low :
       assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
           gate_o[a][2*p+1]
       ) |-> off_run_q[a][2*p] >= RUN_W'(reg_pwm_cfg_q_i.dead_time) &&
           off_run_q[a][2*p+1] >= RUN_W'(reg_pwm_cfg_q_i.dead_time));
-
-      a_dead_time_high :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-          gate_o[a][2*p]
-      ) |-> off_run_q[a][2*p+1] >= RUN_W'(reg_pwm_cfg_q_i.dead_time));
-
-      a_dead_time_low :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-          gate_o[a][2*p+1]
-      ) |-> off_run_q[a][2*p] >= RUN_W'(reg_pwm_cfg_q_i.dead_time));
     end
 
     c_commit_in_valley :

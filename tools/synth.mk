@@ -7,7 +7,7 @@ SYNTH_SAVED_GOAL := $(.DEFAULT_GOAL)
 
 SYNTH_TOP       ?= $(TOP)
 SYNTH_DIR       ?= $(BUILD)/syn
-SYNTH_SDC       ?= syn/bya_dcls.sdc
+SYNTH_SDC       ?= syn/bya_dcls.sdc syn/bya_synth_reset.sdc
 SYNTH_RESET     ?= rst_ni
 SYNTH_THREADS   ?= $(JOBS)
 SYNTH_TOOL      ?= $(or $(SYNTH_RUN),gatesyn)
@@ -42,7 +42,7 @@ SYNTH_FOCUS     ?= u_store_fifo.u_fwd.hit_s1_q* \
                    u_replay_log.full_q* \
                    u_signature.u_chk.beat_q\[180\]*>u_replay_log.full_q*
 
-SYNTH_ARGS       = -top $(SYNTH_TOP) -f $(RTL_F) -sdc $(SYNTH_SDC) -out $(SYNTH_DIR) \
+SYNTH_ARGS       = -top $(SYNTH_TOP) -f $(RTL_F) $(foreach f,$(SYNTH_SDC),-sdc $(f)) -out $(SYNTH_DIR) \
                    -threads $(SYNTH_THREADS) $(foreach r,$(SYNTH_RESET),-reset $(r)) \
                    $(foreach f,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS),-lib $(f)) \
                    $(foreach f,$(SYNTH_LEFS),-lef $(f)) \
@@ -69,7 +69,7 @@ ifeq ($(BLOCK),voter)
 RTL_F           := rtl/bya_voter.f
 SYNTH_TOP       := bya_voter
 SYNTH_DIR       := $(BUILD)/voter/syn
-SYNTH_SDC       := syn/voter/bya_voter.sdc
+SYNTH_SDC       := syn/voter/bya_voter.sdc syn/bya_synth_reset.sdc
 SYNTH_MACRO_LIBS :=
 SYNTH_MODELS    :=
 SYNTH_FOCUS     :=
@@ -78,7 +78,7 @@ else ifeq ($(BLOCK),foc)
 RTL_F           := rtl/bya_foc.f
 SYNTH_TOP       := bya_foc
 SYNTH_DIR       := $(BUILD)/foc/syn
-SYNTH_SDC       := syn/foc/bya_foc.sdc
+SYNTH_SDC       := syn/foc/bya_foc.sdc syn/bya_synth_reset.sdc
 SYNTH_MACRO_LIBS :=
 SYNTH_MODELS    :=
 SYNTH_FOCUS     :=

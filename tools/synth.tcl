@@ -1,14 +1,14 @@
 # ============================================================================
 # synth.tcl : gatesyn synthesis of one top with timing reports
 # ============================================================================
-# Usage: gatesyn synth.tcl -top T -f LIST -sdc SDC -out DIR [-lib L]... [-models LIST]... [...]
+# Usage: gatesyn synth.tcl -top T -f LIST -sdc SDC... -out DIR [-lib L]... [-models LIST]... [...]
 
 # ----------------------------------------------------------------------------
 # Arguments
 # ----------------------------------------------------------------------------
 set top      ""
 set file_list ""
-set sdc_file ""
+set sdc_files {}
 set out_dir  ""
 set threads  1
 set libs     {}
@@ -25,7 +25,7 @@ foreach {key value} $argv {
   switch -- $key {
     -top      { set top $value }
     -f        { set file_list $value }
-    -sdc      { set sdc_file $value }
+    -sdc      { lappend sdc_files $value }
     -out      { set out_dir $value }
     -threads  { set threads $value }
     -lib      { lappend libs $value }
@@ -40,7 +40,7 @@ foreach {key value} $argv {
     default   { puts stderr "synth.tcl: unknown argument $key"; exit 2 }
   }
 }
-foreach {name value} [list -top $top -f $file_list -sdc $sdc_file -out $out_dir] {
+foreach {name value} [list -top $top -f $file_list -sdc $sdc_files -out $out_dir] {
   if {$value eq ""} { puts stderr "synth.tcl: $name is required"; exit 2 }
 }
 if {[llength $libs] == 0} { puts stderr "synth.tcl: no -lib given"; exit 2 }
@@ -93,7 +93,7 @@ read_rtl {*}$rtl_options {*}$sources
 set_design_rules -same_polarity
 if {[llength $resets] > 0} { set_reset_inputs $resets }
 
-read_sdc $sdc_file
+foreach sdc_file $sdc_files { read_sdc $sdc_file }
 
 # ----------------------------------------------------------------------------
 # Build and reports

@@ -39,16 +39,15 @@ macros=$(metric "$finish_json" finish__design__instance__count__macros) || fail 
 drc=$(metric "$route_json" detailedroute__route__drc_errors) || fail "no DRC count in $route_json"
 
 # Corner report: every line must be known, and every figure present
-declare -A setup hold
+declare -A slack
 unrouted=""
 ended=0
 while read -r key first second rest; do
   [[ -z ${rest:-} ]] || fail "unparsed line in $report: $key $first $second $rest"
   case $key in
-    setup_slack) [[ $second =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "unparsed setup slack: $first $second"
-      setup[$first]=$second ;;
-    hold_slack) [[ $second =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "unparsed hold slack: $first $second"
-      hold[$first]=$second ;;
+    setup_slack | hold_slack | recovery_slack | removal_slack)
+      [[ $second =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "no ${key%_slack} slack at $first: $second"
+      slack[${key%_slack},$first]=$second ;;
     unrouted_nets) [[ $first =~ ^[0-9]+$ && -z $second ]] || fail "unparsed unrouted count: $first"
       unrouted=$first ;;
     end) ended=1 ;;
@@ -62,10 +61,14 @@ status=0
 printf '%-16s %6s cells %6s macros  area %9s um2  DRC %s  unrouted %s\n' \
   "$design" "$cells" "$macros" "$area" "$drc" "$unrouted"
 for corner in WC BC; do
-  [[ -n ${setup[$corner]:-} && -n ${hold[$corner]:-} ]] || fail "no slack for corner $corner"
-  printf '%-16s %s setup %8s ps  hold %8s ps\n' "$design" "$corner" "${setup[$corner]}" "${hold[$corner]}"
-  [[ ${setup[$corner]} != -* ]] || { echo "check_pnr: $design: negative setup slack at $corner"; status=1; }
-  [[ ${hold[$corner]} != -* ]] || { echo "check_pnr: $design: negative hold slack at $corner"; status=1; }
+  for check in setup hold recovery removal; do
+    [[ -n ${slack[$check,$corner]:-} ]] || fail "no $check slack for corner $corner"
+  done
+  printf '%-16s %s setup %8s ps  hold %8s ps  recovery %8s ps  removal %8s ps\n' "$design" "$corner" \
+    "${slack[setup,$corner]}" "${slack[hold,$corner]}" "${slack[recovery,$corner]}" "${slack[removal,$corner]}"
+  for check in setup hold recovery removal; do
+    [[ ${slack[$check,$corner]} != -* ]] || { echo "check_pnr: $design: negative $check slack at $corner"; status=1; }
+  done
 done
 [[ $drc == 0 ]] || { echo "check_pnr: $design: $drc router DRC violations"; status=1; }
 [[ $unrouted == 0 ]] || { echo "check_pnr: $design: $unrouted unrouted nets"; status=1; }

@@ -8,10 +8,24 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set out [open $::env(SIGNOFF_REPORT) w]
 
+# Worst slack of one path group, or nothing where the group has no path
+proc group_slack {group delay corner} {
+  set paths [find_timing_paths -path_group $group -path_delay $delay -corner $corner \
+               -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $paths] == 0} { return "" }
+  return [format "%.2f" [[lindex $paths 0] slack]]
+}
+
 # Slack per corner
+# Recovery and removal checks of the asynchronous clears form their own
+# group, so setup and hold are those of the clock's group.
 foreach corner $::env(CORNERS) {
-  puts $out [format "setup_slack %s %.2f" $corner [worst_slack -max -corner $corner]]
-  puts $out [format "hold_slack %s %.2f" $corner [worst_slack -min -corner $corner]]
+  foreach {key group delay} {setup_slack clk max hold_slack clk min
+                             recovery_slack asynchronous max removal_slack asynchronous min} {
+    set slack [group_slack $group $delay $corner]
+    if {$slack eq ""} { set slack none }
+    puts $out "$key $corner $slack"
+  }
 }
 
 # Signal nets with more than one pin and no wire

@@ -11,11 +11,13 @@ set_clock_uncertainty 50 [get_clocks clk]
 # The ADC interface, the encoder interfaces, the system trip and APB are
 # driven from flops placed next to the block, and the gates, trigger and
 # status outputs go to flops there too, so every input and output gets a
-# fifth of the cycle. The earliest input comes from a flop on the same clock
-# tree, after its insertion delay and clock-to-output delay, which a tenth of
-# the cycle covers.
+# fifth of the cycle.
+# The earliest input change is taken as 20 ps after the clock edge at clk_i,
+# which any flop on the same clock meets at both corners, and hold is
+# repaired at the ports. The launching flop's insertion delay is the
+# integrator's, so no share of it is assumed here.
 set input_max  [expr {0.20 * $clock_period}]
-set input_min  [expr {0.10 * $clock_period}]
+set input_min  20
 set output_max [expr {0.20 * $clock_period}]
 set output_min 20
 
@@ -27,10 +29,11 @@ set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# Reset is unbuffered before placement, so it is not timed
+# Reset release
+# The integrator releases rst_ni from a flop on clk, so its release is timed
+# like a data input against the recovery and removal arcs of every flop.
 set_input_delay -max $input_max -clock clk [get_ports rst_ni]
 set_input_delay -min $input_min -clock clk [get_ports rst_ni]
-set_false_path -from [get_ports rst_ni]
 
 # Gate-driver faults
 # These inputs come from the gate drivers with no relation to clk, so their

@@ -8,12 +8,12 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set out [open $::env(SIGNOFF_REPORT) w]
 
-# Worst slack of one path group, or nothing where the group has no path
+# Worst slack of one path group in ps, or nothing where the group has no path
 proc group_slack {group delay corner} {
   set paths [find_timing_paths -path_group $group -path_delay $delay -corner $corner \
                -group_path_count 1 -endpoint_path_count 1]
   if {[llength $paths] == 0} { return "" }
-  return [format "%.2f" [[lindex $paths 0] slack]]
+  return [format "%.2f" [sta::time_sta_ui [[lindex $paths 0] slack]]]
 }
 
 # Slack per corner

@@ -49,11 +49,6 @@ export PLACE_DENSITY     = 0.60
 # lost 0.6 ps at the fast corner without it).
 export HOLD_SLACK_MARGIN = 10
 
-# Hold buffers at the ports count against the repair's buffer allowance, so
-# both repairs get a larger one.
-export PRE_CTS_TCL          = $(PROJECT_ROOT)/syn/hold_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
-
 # The macro is 84 um tall, more than the side of a square core around the
 # replay log's own cells at 45 %, so that unit gets a sparser core.
 ifeq ($(DESIGN_NAME),bya_replay_log)

@@ -10,20 +10,20 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Port budgets
 # The sensor front ends, the frame sync and APB are driven from flops placed
 # next to the block, so every input and output gets a fifth of the cycle.
-# The earliest input change is taken as 20 ps after the clock edge at clk_i,
-# which any flop on the same clock meets at both corners, and hold is
-# repaired at the ports. The launching flop's insertion delay is the
-# integrator's, so no share of it is assumed here.
+# The earliest input change is taken from the launch side at each corner: a
+# flop on the same clock tree, clocked when the block's own registers are
+# (the first register stands for it), changes 20 ps after its clock.
 set input_max  [expr {0.20 * $clock_period}]
 set input_min  20
 set output_max [expr {0.20 * $clock_period}]
 set output_min 20
 
+set launch_pin  [lindex [all_registers -clock_pins] 0]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
 
 set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
+set_input_delay  -min $input_min  -clock clk -reference_pin $launch_pin $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
@@ -31,6 +31,6 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # The integrator releases rst_ni from a flop on clk, so its release is timed
 # like a data input against the recovery and removal arcs of every flop.
 set_input_delay -max $input_max -clock clk [get_ports rst_ni]
-set_input_delay -min $input_min -clock clk [get_ports rst_ni]
+set_input_delay -min $input_min -clock clk -reference_pin $launch_pin [get_ports rst_ni]
 
 set_load 2.0 [all_outputs]

@@ -38,11 +38,6 @@ export PLACE_DENSITY     = 0.60
 # slack by a few picoseconds after the last repair.
 export HOLD_SLACK_MARGIN = 10
 
-# Hold buffers at the ports count against the repair's buffer allowance, so
-# both repairs get a larger one.
-export PRE_CTS_TCL          = $(PROJECT_ROOT)/syn/hold_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
-
 # ----------------------------------------------------------------------------
 # Units laid out
 # ----------------------------------------------------------------------------

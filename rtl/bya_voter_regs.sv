@@ -358,7 +358,8 @@ module bya_voter_regs
     end
   end
 
-  assign apb_pready_o  = 1'b1;
+  // A transfer during reset is not accepted
+  assign apb_pready_o  = rst_ni;
   assign apb_pslverr_o = access & error;
   assign apb_prdata_o  = access && !apb_pwrite_i && aligned ? rdata : '0;
 

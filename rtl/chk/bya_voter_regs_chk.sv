@@ -70,8 +70,14 @@ module bya_voter_regs_chk
   // ==========================================================================
   // APB handshake
   // ==========================================================================
-  a_ready_always :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pready_o);
+  // The sampled reset keeps the edge that releases reset out, where the
+  // disable condition already sees the new reset level
+  a_ready_out_of_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |-> apb_pready_o);
+
+  // Left without a reset disable, so that it checks the cycles in reset
+  a_not_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !apb_pready_o);
 
   a_error_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pslverr_o |-> access);

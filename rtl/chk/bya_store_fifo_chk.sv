@@ -238,8 +238,39 @@ module bya_store_fifo_chk
   a_flush_discards :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush |=> entry_unconfirmed == '0);
 
+  // A store commit without a reserved slot comes from a request presented
+  // with the wrong direction. It is dropped and left to the sync point.
+  logic store_push;
+
+  assign store_push = store_commit && reserved_q && !flush;
+
   a_push_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) store_commit && !flush |-> reserved_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush |=> tail_q == $past(
+      tail_q
+  ) + (PTR_W + 1)'($past(
+      store_push
+  )));
+
+  a_unreserved_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      store_commit && !reserved_q && !flush |=> $stable(
+      tail_q
+  ));
+
+  // AW and W beats come only from drained entries
+  a_aw_from_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_awvalid_o && !$past(
+      axi_awvalid_o && !axi_awready_i
+  ) |-> $past(
+      drain_issue
+  ));
+
+  a_w_from_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wvalid_o && !$past(
+      axi_wvalid_o && !axi_wready_i
+  ) |-> $past(
+      drain_issue
+  ));
 
   a_store_rsp_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -365,7 +396,7 @@ module bya_store_fifo_chk
   logic device_commit;
   logic device_commit_q;
 
-  assign device_commit = store_commit && device_class(pri_mem_commit_i.mem_addr, cfg_i);
+  assign device_commit = store_push && device_class(pri_mem_commit_i.mem_addr, cfg_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) device_commit_q <= 1'b0;

@@ -78,6 +78,7 @@ module bya_store_fifo_prop_chk
   logic    [QIDX_W-1:0] aw_ptr_q;
   logic    [QIDX_W-1:0] w_ptr_q;
   logic                 store_commit;
+  logic                 store_push;
   logic                 aw_fire;
   logic                 w_fire;
   logic                 b_fire;
@@ -85,10 +86,14 @@ module bya_store_fifo_prop_chk
 
   assign store_commit = pri_mem_commit_i.valid && pri_mem_commit_i.last
                       && pri_mem_commit_i.mem_valid && pri_mem_commit_i.mem_write;
+  assign flush = rcv_mem_ctl_q_i.flush;
+
+  // The unit takes only a store commit that holds a reserved slot
+  assign store_push = store_commit && reserved_q && !flush;
+
   assign aw_fire = axi_awvalid_o && axi_awready_i;
   assign w_fire = axi_wvalid_o && axi_wready_i;
   assign b_fire = axi_bvalid_i && axi_bready_o;
-  assign flush = rcv_mem_ctl_q_i.flush;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +121,7 @@ module bya_store_fifo_prop_chk
         end
       end
 
-      if (store_commit && count != QIDX_W'(QUEUE)) begin
+      if (store_push && count != QIDX_W'(QUEUE)) begin
         next[count].word      = pri_mem_commit_i.mem_addr[ADDR_W-1:2];
         next[count].data      = pri_mem_commit_i.mem_wdata;
         next[count].strb      = pri_mem_commit_i.mem_wstrb;
@@ -384,6 +389,23 @@ module bya_store_fifo_prop_chk
 
   a_w_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !axi_wvalid_o || axi_wlast_o);
+
+  // A store commit without a reserved slot leaves the entries as they were
+  logic           unreserved_q;
+  logic [PTR_W:0] tail_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unreserved_q  <= 1'b0;
+      tail_before_q <= '0;
+    end else begin
+      unreserved_q  <= store_commit && !reserved_q && !flush;
+      tail_before_q <= tail_q;
+    end
+  end
+
+  a_unreserved_not_pushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !unreserved_q || tail_q == tail_before_q);
 
   a_store_entries_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(shadow_n_q) <= DEPTH);

@@ -1783,6 +1783,101 @@
   endtask
 
   // ==========================================================================
+  // Whole-word rule
+  // ==========================================================================
+  typedef struct {
+    logic [11:0] addr;
+    int unsigned width;
+    logic [31:0] current;
+    logic [31:0] legal;
+  } field_case_t;
+
+  // Apply pending low, active DELAY at its old value and CYCLES unmoved
+  task expect_ctrl_refused(logic [31:0] data, longint offset_before);
+    logic [31:0] status;
+    longint offset_after;
+    apb_write(REG_CTRL, data, 1'b1);
+    apb_read(REG_STATUS, status);
+    if (status[STATUS_APPLY_PENDING]) tb_error($sformatf("apply pending after CTRL = 0x%08x", data));
+    if (status[STATUS_FAULT_VALID] || status[STATUS_SAFE_STATE]) begin
+      tb_error($sformatf("STATUS 0x%08x after CTRL = 0x%08x", status, data));
+    end
+    apb_expect(REG_DELAY + REG_ACTIVE_OFFSET, 32'(DELAY_RESET), $sformatf("active DELAY after CTRL = 0x%08x", data));
+    cycles_offset(offset_after);
+    if (offset_after != offset_before) begin
+      tb_error($sformatf("CYCLES restarted by CTRL = 0x%08x", data));
+    end
+  endtask
+
+  task test_regs_whole_word();
+    field_case_t cases[];
+    logic [31:0] value;
+    logic [31:0] ecc_fields;
+    longint offset;
+
+    // A shadow that differs from its active copy shows any apply
+    apb_write(REG_DELAY, 32'd20);
+    cycles_offset(offset);
+
+    // CTRL holds bits [3:0]
+    expect_ctrl_refused(32'h0000_0010, offset);
+    expect_ctrl_refused(32'h8000_0000, offset);
+    expect_ctrl_refused(32'hFFFF_FFF0, offset);
+    expect_ctrl_refused(32'h8000_0001, offset);
+    expect_ctrl_refused(32'h0000_0014, offset);
+    for (int bit_index = 4; bit_index < 32; bit_index++) begin
+      apb_write(REG_CTRL, CTRL_APPLY | (32'h1 << bit_index), 1'b1);
+    end
+    wait_cycles(20);
+    expect_ctrl_refused(32'h4000_0001, offset);
+    apb_expect(REG_DELAY, 32'd20, "DELAY shadow after refused CTRL writes");
+
+    // Registers with a field narrower than the word
+    cases = '{
+        '{REG_DELAY,        6,  32'd20,   32'd12},
+        '{REG_INTERVAL,     17, 32'd1000, 32'd300},
+        '{REG_RETRY_BUDGET, 4,  32'd9,    32'd2},
+        '{REG_WATCHDOG,     20, 32'd5000, 32'd700}
+    };
+    foreach (cases[i]) begin
+      apb_write(cases[i].addr, cases[i].current);
+      for (int bit_index = cases[i].width; bit_index < 32; bit_index++) begin
+        apb_write(cases[i].addr, cases[i].legal | (32'h1 << bit_index), 1'b1);
+        apb_read(cases[i].addr, value);
+        if (value != cases[i].current) begin
+          tb_error($sformatf("%s reads 0x%08x after a refused 0x%08x, expected 0x%08x", reg_name(cases[i].addr),
+                             value, cases[i].legal | (32'h1 << bit_index), cases[i].current));
+        end
+      end
+      write_check(cases[i].addr, cases[i].legal, 1'b0, cases[i].legal);
+    end
+
+    // SPEC_BASE bit 1 lies between its two fields
+    apb_write(REG_SPEC_MASK, 32'hFFFF_0000);
+    write_check(REG_SPEC_BASE, 32'h4000_0001, 1'b0, 32'h4000_0001);
+    write_check(REG_SPEC_BASE, 32'h4000_0003, 1'b1, 32'h4000_0001);
+    write_check(REG_SPEC_BASE, 32'h4000_0002, 1'b1, 32'h4000_0001);
+
+    // ECC_INJECT ignores the bits outside its fields, so these are accepted
+    ecc_fields = 32'h813F_3F7F;
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      if (ecc_fields[bit_index]) continue;
+      apb_write(REG_ECC_INJECT, 32'd5 | (32'd7 << 8) | (32'h1 << bit_index), 1'b0);
+      apb_read(REG_ECC_INJECT, value);
+      if ((value & ecc_fields) != (32'd5 | (32'd7 << 8))) begin
+        tb_error($sformatf("ECC_INJECT fields 0x%08x after a write with bit %0d set", value & ecc_fields,
+                           bit_index));
+      end
+    end
+    apb_write(REG_ECC_INJECT, 32'h0);
+
+    // Nothing reached the active copies
+    apb_expect(REG_STATUS, 32'h0000_0040, "STATUS at the end");
+    apb_expect(REG_DELAY + REG_ACTIVE_OFFSET, 32'(DELAY_RESET), "active DELAY at the end");
+    apb_expect(REG_INTERVAL + REG_ACTIVE_OFFSET, 32'(INTERVAL_RESET), "active INTERVAL at the end");
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run_test_regs(string name, output bit found);
@@ -1820,6 +1915,7 @@
       "stall_own_apply_hold":     test_stall_own("apply_hold", 8, 64);
       "rb_actuator_long_i256":    test_rb_actuator_long(256);
       "rb_actuator_long_i4096":   test_rb_actuator_long(4096);
+      "regs_whole_word":          test_regs_whole_word();
       default: found = 1'b0;
     endcase
   endtask

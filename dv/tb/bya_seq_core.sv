@@ -33,7 +33,7 @@ module bya_seq_core
     S_DONE
   } state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     INJ_COMMIT,
     INJ_LOAD,
     INJ_REGISTER,
@@ -41,6 +41,7 @@ module bya_seq_core
     INJ_REQUEST,
     INJ_ADDRESS,
     INJ_REQUEST_SIZE,
+    INJ_REQUEST_DIRECTION,
     INJ_FETCH
   } inject_kind_e;
 
@@ -90,6 +91,7 @@ module bya_seq_core
   logic             [31:0] request_mask;
   logic             [31:0] address_mask;
   logic             [ 1:0] request_size_mask;
+  logic                    request_direction_flip;
   logic             [31:0] fetch_mask;
   logic             [31:0] word_difference;
   bit                      restore_seen;
@@ -133,6 +135,12 @@ module bya_seq_core
   function automatic void corrupt_request_size(int unsigned at_instr, logic [1:0] size_xor,
                                                int unsigned rewinds = 0);
     injections.push_back('{INJ_REQUEST_SIZE, at_instr, 0, 32'(size_xor), rewinds});
+  endfunction
+
+  // Direction of a data request only: a store asks as a load or a load as a
+  // store, and the commit keeps the program's direction
+  function automatic void corrupt_request_direction(int unsigned at_instr, int unsigned rewinds = 0);
+    injections.push_back('{INJ_REQUEST_DIRECTION, at_instr, 0, '0, rewinds});
   endfunction
 
   // Fetch address of an instruction. Every core that receives a word other
@@ -396,6 +404,7 @@ module bya_seq_core
     if (!take_injection(INJ_ADDRESS, address_mask, index)) address_mask = '0;
     if (take_injection(INJ_REQUEST_SIZE, mask, index)) request_size_mask = mask[1:0];
     else request_size_mask = '0;
+    request_direction_flip = take_injection(INJ_REQUEST_DIRECTION, mask, index);
     if (!take_injection(INJ_FETCH, fetch_mask, index)) fetch_mask = '0;
     if (handler_step < 0 && op_index >= program_ops.size()) begin
       state = S_DONE;
@@ -546,6 +555,7 @@ module bya_seq_core
       request_mask      = '0;
       address_mask      = '0;
       request_size_mask = '0;
+      request_direction_flip = 1'b0;
       fetch_mask        = '0;
       word_difference   = '0;
       restore_seen      = 1'b0;
@@ -672,7 +682,7 @@ module bya_seq_core
       if (state == S_DREQ) begin
         op = program_ops[op_index];
         data_req_q.valid <= 1'b1;
-        data_req_q.write <= (op.kind == OP_STORE);
+        data_req_q.write <= (op.kind == OP_STORE) ^ request_direction_flip;
         data_req_q.size <= ((op.kind == OP_STORE) ? store_size(
             op.wstrb
         ) : op.size) ^ request_size_mask;

@@ -699,6 +699,109 @@
   endtask
 
   // ==========================================================================
+  // Store presented as a load
+  // ==========================================================================
+  // The upset core asks for a load at one store of a random program and then
+  // commits the store. The primary holds no FIFO slot for it, so the store
+  // must never be pushed. An actuator store outside the window is a checked
+  // read for the block, which may refuse it as DEVREQ before the commit.
+  task test_reqpath_direction(bit on_checker, bit device_target);
+    seq_op_t     ops[$];
+    int unsigned targets[$];
+    int unsigned count;
+    int unsigned target;
+    int unsigned stores;
+    int unsigned actuator_stores;
+    int unsigned axi_writes;
+    logic [31:0] cause;
+    logic [31:0] instr_idx;
+    logic [31:0] addr;
+    longint      fault_cycle;
+    bit          done;
+
+    max_cycles = 600_000;
+    u_mem.ready_percent     = 50 + $urandom % 51;
+    u_mem.read_latency_max  = 1 + $urandom % 12;
+    u_mem.write_latency_max = 1 + $urandom % 12;
+    configure(1 + $urandom % 32, campaign_interval());
+    random_data_init(16);
+    count = 400;
+    random_program(ops, count, 1'b1, 1'b0);
+
+    // Target store in the first half, so its epoch is confirmed well before the end
+    stores          = 0;
+    actuator_stores = 0;
+    foreach (ops[i]) begin
+      if (ops[i].kind != OP_STORE) continue;
+      stores++;
+      if (u_ref.device_class(ops[i].addr)) actuator_stores++;
+      if (i < 5 || i > int'(count / 2)) continue;
+      if (u_ref.device_class(ops[i].addr) == device_target) targets.push_back(i);
+    end
+    if (targets.size() == 0) begin
+      tb_error("the program holds no store to flip");
+      return;
+    end
+    target = targets[$urandom % targets.size()];
+    if (on_checker) u_seq_chk.corrupt_request_direction(target);
+    else u_seq_pri.corrupt_request_direction(target);
+    $display("tb: store %0d to 0x%08x asks as a load in the %s, D %0d, INTERVAL %0d, %0d stores, %0d to actuators",
+             target, ops[target].addr, on_checker ? "checker" : "primary", cfg_delay, cfg_interval, stores,
+             actuator_stores);
+
+    axi_writes = 0;
+    done       = 1'b0;
+    fork
+      reqpath_watch(done);
+      while (!done) begin
+        @(negedge clk);
+        if (axi_awvalid && axi_awready) axi_writes++;
+      end
+      begin
+        start_program(ops, 1'b1);
+        wait_quiet(200_000);
+        done = 1'b1;
+      end
+    join
+
+    // One rollback found at the sync point
+    if (safe_state) begin
+      tb_error("safe state raised after one upset");
+      return;
+    end
+    check_end(1, 1'b1);
+    read_fault(cause, instr_idx, fault_cycle);
+    if (!cause[31] || !(cause[3:0] == CAUSE_MISMATCH || (device_target && !on_checker &&
+                                                        cause[3:0] == CAUSE_DEVREQ))) begin
+      tb_error($sformatf("FAULT_CAUSE 0x%08x after a flipped store request", cause));
+    end
+    if (instr_idx > target) tb_error($sformatf("FAULT_INSTR_IDX %0d, after the flipped store %0d", instr_idx, target));
+    expect_fault(cause[3:0], fault_cycle);
+    measure_restore(fault_cycle);
+    if (!reqpath_first(0).valid) tb_error("no request of the faulty run differed");
+
+    // Every store leaves once, and memory and both cores end as in-order execution
+    if (axi_writes != stores) tb_error($sformatf("%0d AXI writes for %0d stores", axi_writes, stores));
+    if (u_mem.device_writes.size() != actuator_stores) begin
+      tb_error($sformatf("%0d actuator writes on AXI for %0d actuator stores", u_mem.device_writes.size(),
+                         actuator_stores));
+    end
+    for (int i = 0; i < IMAGE_WORDS; i++) begin
+      if (u_seq_pri.image[i] !== u_seq_chk.image[i] || u_seq_pri.image[i] !== u_seq_pri.clean_image[i]) begin
+        tb_error($sformatf("image word %0d: primary 0x%08x, checker 0x%08x, fault-free run 0x%08x", i,
+                           u_seq_pri.image[i], u_seq_chk.image[i], u_seq_pri.clean_image[i]));
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      addr = DATA_BASE + 32'(4 * i);
+      if (u_mem.read_word(addr) != u_ref.mem_word(addr[31:2])) begin
+        tb_error($sformatf("memory 0x%08x holds 0x%08x, in-order memory 0x%08x", addr, u_mem.read_word(addr),
+                           u_ref.mem_word(addr[31:2])));
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   function string reqpath_kind(int unsigned index);
@@ -751,6 +854,9 @@
       "reqpath_trace_fetch_pri": test_reqpath_trace("fetch", 1'b0);
       "reqpath_trace_fetch_chk": test_reqpath_trace("fetch", 1'b1);
       "reqpath_campaign":        test_reqpath_campaign();
+      "reqpath_direction_pri":   test_reqpath_direction(1'b0, 1'b0);
+      "reqpath_direction_chk":   test_reqpath_direction(1'b1, 1'b0);
+      "reqpath_direction_device": test_reqpath_direction(1'b0, 1'b1);
       default:                   found = 1'b0;
     endcase
   endtask

@@ -162,7 +162,7 @@ module bya_voter_tb;
     end
   endfunction
 
-  function automatic void compare_outputs();
+  function automatic void compare_outputs(bit in_reset);
     if (frame_done !== model.frame_done())
       sb_error($sformatf("frame_done_o %b, expected %b", frame_done, model.frame_done()));
     if (fail !== model.fail) sb_error($sformatf("fail_o %b, expected %b", fail, model.fail));
@@ -172,7 +172,8 @@ module bya_voter_tb;
         sb_error($sformatf("result_o[%0d] %h, expected %h", g, result[g], model.result[g]));
       end
     end
-    if (apb.pready !== 1'b1) sb_error("apb_pready_o low");
+    // The reset tests check apb_pready_o while rst_ni is low
+    if (!in_reset && apb.pready !== 1'b1) sb_error("apb_pready_o low");
   endfunction
 
   function automatic void scoreboard_cycle();
@@ -180,7 +181,7 @@ module bya_voter_tb;
     bit          want_error;
 
     sb_cycles++;
-    compare_outputs();
+    compare_outputs(1'b0);
 
     // APB access phase
     if (apb.psel === 1'b1 && apb.penable === 1'b1) begin
@@ -254,7 +255,7 @@ module bya_voter_tb;
         model.reset();
         model_live = 1'b1;
         sb_reset_cycles++;
-        compare_outputs();
+        compare_outputs(1'b1);
       end else if (model_live) begin
         scoreboard_cycle();
       end

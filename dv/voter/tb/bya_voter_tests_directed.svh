@@ -981,6 +981,104 @@
       expect_word(chan_reg(c, REG_CHAN_SAMPLE), 32'h0, "CHAN_SAMPLE");
   endtask
 
+  // APB ready held low in reset, and served again from the first cycle after
+  // it. The scoreboard follows every access outside reset.
+  int unsigned reset_ready_errors;
+
+  function automatic void expect_not_ready(string when);
+    if (apb.pready !== 1'b0) begin
+      reset_ready_errors++;
+      if (reset_ready_errors <= 10) tb_error($sformatf("apb_pready_o %b in reset (%s)", apb.pready, when));
+    end
+  endfunction
+
+  task automatic hold_reset_access(int unsigned cycles, logic [11:0] addr, logic [31:0] data);
+    @(posedge clk);
+    #3 rst_n = 1'b0;
+    apb.psel    = 1'b1;
+    apb.penable = 1'b1;
+    apb.pwrite  = 1'b1;
+    apb.paddr   = addr;
+    apb.pwdata  = data;
+    apb.pstrb   = 4'hF;
+    #1 expect_not_ready("just after rst_ni fell");
+    repeat (cycles) begin
+      @(negedge clk);
+      expect_not_ready("at a falling edge");
+      @(posedge clk);
+      #1 expect_not_ready("just after a rising edge");
+    end
+    @(negedge clk);
+    expect_not_ready("in the last cycle of reset");
+  endtask
+
+  // Access phase at the falling edge of the current cycle, which must end it
+  task automatic expect_served(string when);
+    @(negedge clk);
+    if (apb.pready !== 1'b1 || apb.pslverr !== 1'b0) begin
+      tb_error($sformatf("%s: apb_pready_o %b apb_pslverr_o %b", when, apb.pready, apb.pslverr));
+    end
+  endtask
+
+  task automatic test_reset_apb_ready();
+    logic [31:0] data;
+    logic        slverr;
+    reset_ready_errors = 0;
+
+    // Setup phase in the first cycle after reset
+    hold_reset_access(6, REG_PRESCALE, 32'd5);
+    @(posedge clk);
+    rst_n       <= 1'b1;
+    apb.penable <= 1'b0;
+    @(posedge clk);
+    apb.penable <= 1'b1;
+    expect_served("access set up in the first cycle after reset");
+    @(posedge clk);
+    apb.psel    <= 1'b0;
+    apb.penable <= 1'b0;
+    expect_word(REG_PRESCALE, 32'd5, "PRESCALE written just after reset");
+
+    // Access phase in the first cycle after reset
+    hold_reset_access(4, REG_PRESCALE, 32'd9);
+    apb.penable = 1'b0;
+    @(posedge clk);
+    rst_n       <= 1'b1;
+    apb.penable <= 1'b1;
+    expect_served("access phase in the first cycle after reset");
+    @(posedge clk);
+    apb.psel    <= 1'b0;
+    apb.penable <= 1'b0;
+    expect_word(REG_PRESCALE, 32'd9, "PRESCALE written in the first cycle after reset");
+
+    // Reset in the access phase of a write during a frame
+    directed_setup();
+    run_frame();
+    frame_sync_pulse();
+    wait_cycles(2);
+    @(posedge clk);
+    apb.psel    <= 1'b1;
+    apb.penable <= 1'b0;
+    apb.pwrite  <= 1'b1;
+    apb.paddr   <= REG_IRQ_ENABLE;
+    apb.pwdata  <= 32'h1F;
+    apb.pstrb   <= 4'hF;
+    @(posedge clk);
+    apb.penable <= 1'b1;
+    #2 rst_n = 1'b0;
+    #1 expect_not_ready("in the access phase just after rst_ni fell");
+    repeat (3) begin
+      @(negedge clk);
+      expect_not_ready("at a falling edge with the access still open");
+      @(posedge clk);
+    end
+    rst_n <= 1'b1;
+    apb_driver.idle();
+    apb_access(REG_IRQ_ENABLE, 1'b0, '0, 4'h0, data, slverr);
+    check(slverr === 1'b0, "read refused after a reset in an access phase");
+    expect_reset_values();
+    if (reset_ready_errors != 0) tb_error($sformatf("apb_pready_o high in %0d checks in reset", reset_ready_errors));
+  endtask
+
   // Reset four cycles into a frame after a frame that set state
   task automatic test_reset_mid_frame();
     group_cfg_t cfg;
@@ -1718,6 +1816,7 @@
   `BYA_VOTER_TEST("reset_alone",                     test_reset_alone())
   `BYA_VOTER_TEST("reset_mid_frame",                 test_reset_mid_frame())
   `BYA_VOTER_TEST("reset_first_cycle",               test_reset_first_cycle())
+  `BYA_VOTER_TEST("reset_apb_ready",                 test_reset_apb_ready())
   `BYA_VOTER_TEST("apb_errors",                      test_apb_errors())
   `BYA_VOTER_TEST("w1c_same_cycle",                  test_w1c_same_cycle())
   `BYA_VOTER_TEST("fault_clear_and_latch",           test_fault_clear_and_latch())

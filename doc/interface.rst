@@ -165,7 +165,9 @@ beat of cycle t and written into the primary's input register. Halt therefore
 stops the primary after any beat with a latency of exactly one cycle, and no
 commit can pass a limit that the beat of cycle t reached. The checker sees the
 same halt D cycles later. During a rollback the checker's halt is also forced
-high directly at its input register.
+high directly at its input register. The forced halt leaves the rest of the
+checker's bundle as it is, so until the restore the checker can receive
+responses to requests that it did not present, and it must ignore them.
 
 3.4 Image words
 ---------------
@@ -200,10 +202,13 @@ At reset the image holds 0 in every word except the PC (0x8000_0000) and
 ---------------
 
 An epoch opens with the first instruction the primary commits after the
-previous close. Epochs carry a 2-bit wrapping identifier. At most three
-epochs are unconfirmed at a time, counting the open one. When three are
-unconfirmed and the newest is closed, the primary is halted until the oldest
-is confirmed.
+previous close. Epochs carry a 2-bit wrapping identifier. After a rollback
+the re-executed epochs take the identifiers of the discarded ones, so
+identifiers continue from the last confirmed epoch. Instruction indices count
+the primary's instructions from 0 at reset, and a restore sets the count back
+to the index of the restored instruction. At most three epochs are
+unconfirmed at a time, counting the open one. When three are unconfirmed and
+the newest is closed, the primary is halted until the oldest is confirmed.
 
 The open epoch is closed after the primary's last beat that meets any trigger
 of table 4.1, or in a cycle without a beat for the triggers marked "at the
@@ -216,8 +221,8 @@ is closed between two beats of one instruction.
    Trigger                               Condition
    ===================================== ===============================================================
    Count                                 The epoch holds INTERVAL instructions
-   Age (at the last instruction)         INTERVAL cycles have passed since the epoch's first commit,
-                                         counting the cycle of that commit as the first
+   Age (at the last instruction)         INTERVAL cycles have passed since the first beat of the epoch's
+                                         first instruction, counting the cycle of that beat as the first
    Store count                           The epoch holds 8 stores
    Actuator write                        The instruction is a store to the actuator region
    Interrupt entry                       The instruction is a trap entry taken for an interrupt
@@ -233,9 +238,11 @@ close the two signatures are compared. Equal signatures confirm the epoch.
 Different signatures, a checker close later than D + 8 cycles after the
 primary's close, a checker instruction count that passes the primary's, or a
 primary that commits nothing for WATCHDOG cycles while the block owes it
-nothing, are fault events. The block owes the primary something while one of
-its requests is accepted and unanswered or waiting, while its halt is high,
-or while it is idle after WFI.
+nothing, are fault events. The block owes the primary something from the
+cycle in which one of its requests is presented until that request is
+answered, while its halt is high, and while it is idle after WFI. Owed cycles
+pause the watchdog's count, only a commit or a rollback restarts it, and the
+fault event follows within three cycles of the count reaching WATCHDOG.
 
 4.2 Signature
 -------------
@@ -359,7 +366,9 @@ every older instruction was confirmed.
 Stores are held in a 64-entry FIFO until their epoch is confirmed. Confirmed
 stores leave on AW and W in commit order, at one per cycle, with several
 writes outstanding. No store of an unconfirmed epoch ever reaches AXI. A
-store of a discarded epoch never reaches AXI.
+store of a discarded epoch never reaches AXI. An actuator write leaves within
+D + 20 cycles of its commit while AW and W are ready. While either is held
+off, confirmed stores wait in commit order and no bound holds.
 
 A store whose B response is not OKAY is not sent again. Memory then holds
 whatever the subordinate left at that address, and a later load of it returns
@@ -438,9 +447,13 @@ request or for a pending apply. Waits on the AXI bus itself are not counted.
 A checked read, or a request accepted while an apply is pending, is counted
 from the cycle of its acceptance, and any other held request from the next
 cycle. Counting ends in the cycle before the request is issued or answered.
+A read is issued in the cycle before ``axi_arvalid_o`` presents it on AR.
 CLR_COUNTERS clears the counters from CYCLES_LO to REPLAY_DIFFS and
 STATUS[7]. STATUS[7] is set when a replay ends at a difference (section 8).
-A difference in the cycle of a clear is kept. A read of CYCLES_LO latches
+A clear (CLR_FAULT, CLR_COUNTERS, CLR_WERR) removes what a read in the cycle
+of its access phase returns. A fault record, write error or replay difference
+that such a read does not yet show is kept, and the counters from CYCLES_LO
+to ECC_CORRECTED count from zero after that cycle. A read of CYCLES_LO latches
 CYCLES_HI, so a read of CYCLES_LO followed by CYCLES_HI gives one 64-bit
 value.
 
@@ -451,7 +464,10 @@ bit 1 clear. Other values are refused. Every value is checked as the whole
 32-bit word, so a value with a bit set above its field is out of range. A
 mask of zero is legal and places every address in its region. ECC_INJECT is
 refused when its word exceeds 83 or a bit number exceeds 38, and its other
-bits are ignored. CTRL reads as 0 and STATUS reads 0x0000_0040 (idle) after
+bits are ignored. An armed injection flips its bits as the next restore reads
+the word, whatever confirmations wrote to it before, and ARMED reads 0 once a
+restore has read that word. With [24] set and bit a equal to bit b the two
+flips cancel. CTRL reads as 0 and STATUS reads 0x0000_0040 (idle) after
 reset. Only the word addresses of the map are decoded, and any other address
 answers PSLVERR. Epoch identifiers start at 0 after reset.
 
@@ -475,9 +491,9 @@ answers PSLVERR. Epoch identifiers start at 0 after reset.
 
 The fault record latches at the first fault event after reset or after
 CTRL.CLR_FAULT. A fault event that exceeds the retry budget is recorded with
-cause BUDGET, not with its own cause. When several units report a fault in
-the same cycle, the record keeps the first of signature unit, sync
-controller and memory path, in that order.
+cause BUDGET, not with its own cause. When several causes meet in one cycle,
+the record keeps the first of MISMATCH, CHECKER_AHEAD, TIMEOUT, WATCHDOG and
+DEVREQ.
 
 7.3 Parameter apply
 -------------------
@@ -568,15 +584,27 @@ recovery.
 
 At most RETRY_BUDGET rollbacks are allowed per RETRY_WINDOW cycles. The
 window is fixed, not sliding. A rollback that starts while no window is open
-opens one of RETRY_WINDOW cycles and counts as its first rollback. Every
+opens one and counts as its first rollback. The window covers the
+RETRY_WINDOW cycles after the one in which its first rollback starts. Every
 rollback that starts inside the window counts against the budget, and the
-count returns to zero when the window ends.
-``safe_state_o`` is raised within 8 cycles of a fault event that would exceed
-the budget, an uncorrectable image word, or any fault during recovery.
+count returns to zero when the window ends. A rollback in the window's last
+cycle counts against it and opens the next window.
+
 Recovery lasts from the fault event until the first epoch after the restore
-is confirmed. In safe state both cores stay halted, no new AXI transfer
-starts, transfers already started complete, and the request holds until
-reset.
+is confirmed, and STATUS[1] is high from the next cycle up to the cycle of
+that confirm. Fault events reported up to the cycle after the flush, the
+cycle in which the block discards the unconfirmed epochs, report on work that
+the flush removes, so they join the rollback already under way. They start
+no rollback of their own and do not count against the budget. This window
+runs from the cycle after the first fault event to the second cycle before
+the first cycle with ``restore.active`` high. It lasts three cycles when the
+primary's halt is already high in the cycle after the first event, and four
+cycles otherwise.
+
+``safe_state_o`` is raised within 8 cycles of a fault event that would exceed
+the budget, an uncorrectable image word, or a fault event later in recovery.
+In safe state both cores stay halted, no new AXI transfer starts, transfers
+already started complete, and the request holds until reset.
 
 9 Reset
 =======

@@ -150,7 +150,7 @@ are those of the lists in dv/tests. Timing is on Verilator.
 | Detection in the random fault campaign | D + interval + 12 | within it on every seed | `make test` (campaign) |
 | Detection of a request-path upset (load, size, store, fetch, speculative and checked reads, either core) | D + interval + 12 | within it on every test; closest 71 against 72 cycles (D = 5, interval 55) | `make test` (reqpath_*) |
 | Restore after the fault event | 128 cycles | 89 to 90 | `make test` (every rollback test) |
-| Release of an actuator write behind 7 stores, D = 8 / D = 32 | 28 / 52 cycles | 20 / 44 | `make test` (dr6_release_d8, dr6_release_d32) |
+| Release of an actuator write behind 7 stores, AW and W ready, D = 8 / D = 32 | 28 / 52 cycles | 20 / 44 | `make test` (dr6_release_d8, dr6_release_d32) |
 | Safe state after budget overflow, uncorrectable ECC or a fault during recovery | 8 cycles | 1 | `make test` (rb_budget_*, rb_ecc_double, replay_diff_live_fault) |
 | Stall cost, D = 8, interval 256: main / store / interrupt program | 3 % | 2.81 % / 0.93 % / 0.30 % | `make test` (dr5_stall_*_d8_i256) |
 | Stall cost, D = 32, interval 16: main / store / interrupt program | 25 % | 15.68 % / 7.48 % / 4.92 % | `make test` (dr5_stall_*_d32_i16) |
@@ -202,7 +202,6 @@ behaviour, each with its reason.
 | Order of random draws | The AXI memory model, the random interrupt source and the tests draw from one random sequence. Where two of them draw at the same clock edge the simulator sets their order, so an edit of the testbench can change the stimulus of the random tests. Both Verilator builds order them alike, which `make coverage` checks by the port digests of every top-level run. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
 | Unit synthesis margin before layout | Each unit is synthesized before its layout, and a unit that misses the clock by the synthesis layout estimate is stopped there. The state checkpoint passes this step by 2 ps and the replay log by 1 ps (`make pnr-unit-state_ckpt`, `make pnr-unit-replay_log`), although both meet the clock after layout by more than 170 ps, so a small change on their worst paths can stop their layout. |
-| Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
 | CI line on two cores | The line has been run on the 8-core machine only. On a 2-core machine make runs two parts at a time, and the CPU time of the parts suggests well over an hour; it has not been measured against the 120-minute limit. |
 | Interrupt lines in replay | Recorded lines stop at the trap's commit, so a handler that reads `mip` can see a different value in replay. |

@@ -238,11 +238,14 @@ close the two signatures are compared. Equal signatures confirm the epoch.
 Different signatures, a checker close later than D + 8 cycles after the
 primary's close, a checker instruction count that passes the primary's, or a
 primary that commits nothing for WATCHDOG cycles while the block owes it
-nothing, are fault events. The block owes the primary something from the
-cycle in which one of its requests is presented until that request is
-answered, while its halt is high, and while it is idle after WFI. Owed cycles
-pause the watchdog's count, only a commit or a rollback restarts it, and the
-fault event follows within three cycles of the count reaching WATCHDOG.
+nothing, are fault events. The watchdog counts only once the primary has
+committed a beat after the block's reset, so cores held in their own reset
+raise no fault however long they are held (section 9). The block owes the
+primary something from the cycle in which one of its requests is presented
+until that request is answered, while its halt is high, and while it is idle
+after WFI. Owed cycles pause the watchdog's count, only a commit or a
+rollback restarts it, and the fault event follows within three cycles of the
+count reaching WATCHDOG.
 
 4.2 Signature
 -------------
@@ -366,7 +369,10 @@ every older instruction was confirmed.
 Stores are held in a 64-entry FIFO until their epoch is confirmed. Confirmed
 stores leave on AW and W in commit order, at one per cycle, with several
 writes outstanding. No store of an unconfirmed epoch ever reaches AXI. A
-store of a discarded epoch never reaches AXI. An actuator write leaves within
+store of a discarded epoch never reaches AXI. A data request whose direction
+differs from its committed instruction (a store presented as a load, for
+example) is found at the sync point, and the store of such an instruction is
+never pushed into the FIFO or issued on AXI. An actuator write leaves within
 D + 20 cycles of its commit while AW and W are ready. While either is held
 off, confirmed stores wait in commit order and no bound holds.
 

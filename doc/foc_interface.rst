@@ -245,10 +245,10 @@ flag is registered at the end of t + 4 and the axis is tripped from t + 6,
 also when it stopped after the sample was presented.
 
 A window sample is recorded at the end of cycle t + 4. A clean one sets its
-phase's value and recorded flag, the latest one winning. An error-flagged one
-clears its phase's recorded flag and sets SAMPLE_STATUS.ERROR, so a later
-clean sample of that phase in the same window still completes the set. A
-record write is dropped if the axis issued in cycle t + 4 or earlier or has
+phase's value to cal and its recorded flag, the latest one winning. An
+error-flagged one clears its phase's recorded flag and sets
+SAMPLE_STATUS.ERROR, so a later clean sample of that phase in the same window
+still completes the set. A record write is dropped if the axis issued in cycle t + 4 or earlier or has
 stopped. A stray sample sets SAMPLE_STATUS.STRAY and IRQ_STATUS.STRAY at the
 end of t + 4. Every error-flagged window sample sets SAMPLE_STATUS.ERROR,
 also when its record write is dropped.
@@ -650,7 +650,8 @@ axis a are at 0x100 + 0x80 x a for a below AXES.
    ========= ============== ==== ============== =========================================================
 
 IN_FLIGHT is set from the cycle after an issue up to and including the
-step's commit cycle.
+step's commit cycle, also for a step that is dropped, up to the cycle in
+which it would have committed.
 
 9 Timing
 ========

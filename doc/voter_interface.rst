@@ -71,7 +71,7 @@ All struct types are defined in the package ``bya_voter_pkg``.
    ``apb_pstrb_i``           in     4                                      APB4 write strobes
    ``apb_pprot_i``           in     3                                      APB4 protection, ignored
    ``apb_prdata_o``          out    32                                     APB4 read data
-   ``apb_pready_o``          out    1                                      APB4 ready, always high
+   ``apb_pready_o``          out    1                                      APB4 ready, high in every cycle outside reset
    ``apb_pslverr_o``         out    1                                      APB4 error
    ========================= ====== ====================================== ==================================================
 
@@ -301,9 +301,10 @@ cycle of that write is recorded.
 7.1 APB4 target
 ---------------
 
-The target has no wait states: ``apb_pready_o`` is high in every cycle. Reads
-return the register value in the access phase. An access completes with
-``apb_pslverr_o`` high and changes nothing when any of these hold:
+The target has no wait states: ``apb_pready_o`` is low while ``rst_ni`` is
+low and high in every cycle outside reset. Reads return the register value
+in the access phase. An access completes with ``apb_pslverr_o`` high and
+changes nothing when any of these hold:
 
 * the address is not in the register map for this GROUPS (including every
   address with bits [1:0] not zero),

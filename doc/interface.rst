@@ -241,11 +241,12 @@ primary that commits nothing for WATCHDOG cycles while the block owes it
 nothing, are fault events. The watchdog counts only once the primary has
 committed a beat after the block's reset, so cores held in their own reset
 raise no fault however long they are held (section 9). The block owes the
-primary something from the cycle in which one of its requests is presented
-until that request is answered, while its halt is high, and while it is idle
-after WFI. Owed cycles pause the watchdog's count, only a commit or a
-rollback restarts it, and the fault event follows within three cycles of the
-count reaching WATCHDOG.
+primary something while one of its requests is presented and unanswered,
+while its halt is high, and while it is idle after WFI. The watchdog sees a
+request one cycle late, so the count pauses from the cycle after the request
+is presented up to the cycle after its answer. Owed cycles pause the count,
+only a commit or a rollback restarts it, and the fault event follows within
+three cycles of the count reaching WATCHDOG.
 
 4.2 Signature
 -------------

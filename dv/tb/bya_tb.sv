@@ -1056,8 +1056,12 @@ module bya_tb;
     `include "bya_tb_tests_probe.svh"
 `ifndef BYA_NETLIST
     `include "bya_tb_tests_closure.svh"
+    `include "bya_tb_tests_events.svh"
 `else
     task run_test_closure(string name, output bit found);
+      found = 1'b0;
+    endtask
+    task run_test_events(string name, output bit found);
       found = 1'b0;
     endtask
 `endif

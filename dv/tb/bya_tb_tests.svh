@@ -1674,6 +1674,7 @@
         if (!found) run_test_closure(name, found);
         if (!found) run_test_reqpath(name, found);
         if (!found) run_test_probe(name, found);
+        if (!found) run_test_events(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase

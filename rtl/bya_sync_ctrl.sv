@@ -78,12 +78,13 @@ module bya_sync_ctrl
   logic           [       XLEN-1:0] next_pc_q;
   bya_instr_idx_t                   chk_cnt_q;
   bya_instr_idx_t                   chk_cnt_inc_q;
-  bya_instr_idx_t                   start_idx_q    [EPOCH_SLOTS];
-  logic           [       XLEN-1:0] start_pc_q     [EPOCH_SLOTS];
+  bya_instr_idx_t                   start_idx_q     [EPOCH_SLOTS];
+  logic           [       XLEN-1:0] start_pc_q      [EPOCH_SLOTS];
 
   logic           [EPOCH_SLOTS-1:0] tmo_active_q;
-  logic           [    DELAY_W-1:0] tmo_timer_q    [EPOCH_SLOTS];
+  logic           [    DELAY_W-1:0] tmo_timer_q     [EPOCH_SLOTS];
   logic                             wfi_idle_q;
+  logic                             pri_committed_q;
   logic           [     WDOG_W-1:0] wd_count_q;
   logic                             fault_mute_q;
 
@@ -381,17 +382,23 @@ module bya_sync_ctrl
   // ==========================================================================
   // Progress watchdog
   // ==========================================================================
+  // The system may hold the cores in reset for longer than the block, so the watchdog
+  // starts at the primary's first beat after reset. A rollback leaves the flag set.
   logic wd_run;
   logic wd_hit;
 
-  assign wd_run = ~beat_valid & ~mem_sync_status_q_i.owed & ~pri_sync_core_in_i.halt & ~wfi_idle_q;
+  assign wd_run = pri_committed_q & ~beat_valid & ~mem_sync_status_q_i.owed &
+      ~pri_sync_core_in_i.halt & ~wfi_idle_q;
   assign wd_hit = wd_count_q == cfg_i.watchdog;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wfi_idle_q <= 1'b0;
-      wd_count_q <= '0;
+      pri_committed_q <= 1'b0;
+      wfi_idle_q      <= 1'b0;
+      wd_count_q      <= '0;
     end else begin
+      if (beat_valid) pri_committed_q <= 1'b1;
+
       if (flush) wfi_idle_q <= 1'b0;
       else if (beat_valid) wfi_idle_q <= beat_last & pri_sync_commit_i.wfi;
 

@@ -201,6 +201,7 @@ module bya_sync_ctrl_equiv
       assert (u_gate.chk_cnt_q == u_gold.chk_cnt_q);
       assert (u_gate.chk_cnt_inc_q == u_gold.chk_cnt_inc_q);
       assert (u_gate.wfi_idle_q == u_gold.wfi_idle_q);
+      assert (u_gate.pri_committed_q == u_gold.pri_committed_q);
       assert (u_gate.fault_mute_q == u_gold.fault_mute_q);
       assert (u_gate.apply_state_q == u_gold.apply_state_q);
       assert (u_gate.settle_q == u_gold.settle_q);

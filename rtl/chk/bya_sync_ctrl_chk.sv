@@ -7,35 +7,37 @@
 module bya_sync_ctrl_chk
   import bya_pkg::*;
 (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input bya_cfg_t               cfg_i,
-    input bya_commit_beat_t       pri_sync_commit_i,
-    input bya_epoch_event_t       sig_sync_confirm_q_i,
-    input bya_epoch_event_t       sig_sync_chk_close_q_i,
-    input bya_mem_status_t        mem_sync_status_q_i,
-    input logic                   ckpt_sync_merge_busy_q_i,
-    input bya_rollback_t          rcv_sync_ctl_q_i,
-    input logic                   rcv_sync_apply_req_q_i,
-    input logic                   sync_stg_halt_d_o,
-    input logic                   sync_stg_preload_d_o,
-    input bya_close_t             sync_sig_close_d_o,
-    input bya_epoch_id_t          sync_mem_epoch_q_o,
-    input bya_fault_t             sync_rcv_fault_q_o,
-    input logic                   sync_rcv_apply_load_d_o,
-    input logic                   sync_rcv_idle_q_o,
-    input logic                   sync_mem_confirmed_q_o,
-    input logic                   sync_mem_apply_hold_q_o,
-    input bya_epoch_id_t          oldest_id_q,
-    input bya_epoch_id_t          closed_q,
-    input logic                   open_busy_q,
-    input logic                   open_ready_q,
-    input bya_icount_t            count_q,
-    input logic             [2:0] store_cnt_q,
-    input bya_instr_idx_t         pri_idx_q,
-    input bya_instr_idx_t         chk_cnt_q,
-    input logic                   halt_apply,
-    input logic                   apply_abort
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input bya_cfg_t                      cfg_i,
+    input bya_commit_beat_t              pri_sync_commit_i,
+    input bya_epoch_event_t              sig_sync_confirm_q_i,
+    input bya_epoch_event_t              sig_sync_chk_close_q_i,
+    input bya_mem_status_t               mem_sync_status_q_i,
+    input logic                          ckpt_sync_merge_busy_q_i,
+    input bya_rollback_t                 rcv_sync_ctl_q_i,
+    input logic                          rcv_sync_apply_req_q_i,
+    input logic                          sync_stg_halt_d_o,
+    input logic                          sync_stg_preload_d_o,
+    input bya_close_t                    sync_sig_close_d_o,
+    input bya_epoch_id_t                 sync_mem_epoch_q_o,
+    input bya_fault_t                    sync_rcv_fault_q_o,
+    input logic                          sync_rcv_apply_load_d_o,
+    input logic                          sync_rcv_idle_q_o,
+    input logic                          sync_mem_confirmed_q_o,
+    input logic                          sync_mem_apply_hold_q_o,
+    input bya_epoch_id_t                 oldest_id_q,
+    input bya_epoch_id_t                 closed_q,
+    input logic                          open_busy_q,
+    input logic                          open_ready_q,
+    input bya_icount_t                   count_q,
+    input logic             [       2:0] store_cnt_q,
+    input bya_instr_idx_t                pri_idx_q,
+    input bya_instr_idx_t                chk_cnt_q,
+    input logic                          pri_committed_q,
+    input logic             [WDOG_W-1:0] wd_count_q,
+    input logic                          halt_apply,
+    input logic                          apply_abort
 );
 
   // ==========================================================================
@@ -198,6 +200,21 @@ module bya_sync_ctrl_chk
   else fail("a_fault_shape");
 
   // ==========================================================================
+  // Progress watchdog
+  // ==========================================================================
+  a_watchdog_idle_before_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pri_committed_q |-> wd_count_q == '0)
+  else fail("a_watchdog_idle_before_commit");
+
+  a_committed_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid |=> pri_committed_q)
+  else fail("a_committed_set");
+
+  a_committed_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pri_committed_q |=> pri_committed_q)
+  else fail("a_committed_sticky");
+
+  // ==========================================================================
   // Parameter apply
   // ==========================================================================
   a_apply_load_pulse :
@@ -309,6 +326,8 @@ bind bya_sync_ctrl bya_sync_ctrl_chk u_sync_ctrl_chk (
     .store_cnt_q             (store_cnt_q),
     .pri_idx_q               (pri_idx_q),
     .chk_cnt_q               (chk_cnt_q),
+    .pri_committed_q         (pri_committed_q),
+    .wd_count_q              (wd_count_q),
     .halt_apply              (halt_apply),
     .apply_abort             (apply_abort)
 );

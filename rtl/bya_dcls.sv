@@ -170,6 +170,8 @@ module bya_dcls
       .chk_sig_restore_i     (chk_restore_o),
       .sync_sig_close_d_i    (sync_sig_close_d),
       .rcv_sig_ctl_q_i       (rcv_all_ctl_q),
+      .sync_sig_fault_q_i    (sync_rcv_fault_q.valid),
+      .mem_sig_fault_q_i     (mem_rcv_fault_q.valid),
       .sig_all_pri_commit_q_o(sig_all_pri_commit_q),
       .sig_all_chk_commit_q_o(sig_all_chk_commit_q),
       .sig_all_close_q_o     (sig_all_close_q),

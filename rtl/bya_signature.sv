@@ -32,6 +32,8 @@ module bya_signature
     // Only flush and hold_confirm act on this unit
     input  bya_rollback_t    rcv_sig_ctl_q_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic             sync_sig_fault_q_i,
+    input  logic             mem_sig_fault_q_i,
     output bya_commit_beat_t sig_all_pri_commit_q_o,
     output bya_commit_beat_t sig_all_chk_commit_q_o,
     output bya_close_t       sig_all_close_q_o,
@@ -289,10 +291,17 @@ module bya_signature
     end
   end
 
-  // Hold-confirm also masks a registered event in the cycle it rises
+  // Hold-confirm also masks a registered event in the cycle it rises. A fault report of the
+  // sync controller or the memory path blocks the confirm of its own cycle, because
+  // hold_confirm rises only in the next. The blocking terms all come from flops to keep
+  // the confirm stage at one gate.
+  logic confirm_block;
+
+  assign confirm_block = hold_confirm | sync_sig_fault_q_i | mem_sig_fault_q_i;
+
   always_comb begin
     sig_all_confirm_q_o       = confirm_s3;
-    sig_all_confirm_q_o.valid = confirm_s3.valid & ~hold_confirm;
+    sig_all_confirm_q_o.valid = confirm_s3.valid & ~confirm_block;
     sig_rcv_fault_q_o.valid   = fault_valid_s3 & ~hold_confirm;
     sig_rcv_fault_q_o.cause   = sig_rcv_fault_q_o.valid ? CAUSE_MISMATCH : CAUSE_NONE;
     sig_rcv_fault_q_o.pri_sig = fault_pri_sig_s3;

@@ -70,6 +70,8 @@ module bya_signature_equiv
       .chk_sig_restore_i     (chk_sig_restore_i), \
       .sync_sig_close_d_i    (sync_sig_close_d_i), \
       .rcv_sig_ctl_q_i       (side.ctl), \
+      .sync_sig_fault_q_i    (rcv_sync_fault_i.valid), \
+      .mem_sig_fault_q_i     (rcv_mem_fault_i.valid), \
       .sig_all_pri_commit_q_o(side.pri_commit), \
       .sig_all_chk_commit_q_o(side.chk_commit), \
       .sig_all_close_q_o     (side.close), \

@@ -9,37 +9,38 @@
 module bya_recovery_chk
   import bya_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         apb_psel_i,
-    input logic                         apb_penable_i,
-    input logic                         apb_pwrite_i,
-    input logic            [DATA_W-1:0] apb_prdata_o,
-    input logic                         apb_pready_o,
-    input logic                         apb_pslverr_o,
-    input logic                         pri_rcv_halt_q_i,
-    input bya_fault_t                   sig_rcv_fault_q_i,
-    input bya_fault_t                   sync_rcv_fault_q_i,
-    input bya_fault_t                   mem_rcv_fault_q_i,
-    input logic                         log_rcv_diff_q_i,
-    input logic                         sync_rcv_apply_load_d_i,
-    input logic                         ckpt_rcv_restore_done_q_i,
-    input logic                         ckpt_rcv_ecc_fatal_q_i,
-    input logic                         ckpt_rcv_inject_done_q_i,
-    input bya_rollback_t                rcv_all_ctl_q_o,
-    input logic                         rcv_sync_apply_req_q_o,
-    input bya_ecc_inject_t              rcv_ckpt_inject_q_o,
-    input logic                         rcv_safe_state_q_o,
-    input bya_cfg_t                     shadow_q,
-    input bya_cfg_t                     active_q,
-    input logic                         rollback,
-    input logic                         over_budget,
-    input logic                         in_recovery,
-    input logic                         overdue,
-    input logic                         inject_write,
-    input logic                         clr_counters,
-    input logic            [DATA_W-1:0] replay_diffs_q,
-    input logic                         replay_diff_seen_q
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          apb_psel_i,
+    input logic                          apb_penable_i,
+    input logic                          apb_pwrite_i,
+    input logic             [DATA_W-1:0] apb_prdata_o,
+    input logic                          apb_pready_o,
+    input logic                          apb_pslverr_o,
+    input logic                          pri_rcv_halt_q_i,
+    input bya_fault_t                    sig_rcv_fault_q_i,
+    input bya_fault_t                    sync_rcv_fault_q_i,
+    input bya_fault_t                    mem_rcv_fault_q_i,
+    input logic                          log_rcv_diff_q_i,
+    input bya_epoch_event_t              sig_rcv_confirm_q_i,
+    input logic                          sync_rcv_apply_load_d_i,
+    input logic                          ckpt_rcv_restore_done_q_i,
+    input logic                          ckpt_rcv_ecc_fatal_q_i,
+    input logic                          ckpt_rcv_inject_done_q_i,
+    input bya_rollback_t                 rcv_all_ctl_q_o,
+    input logic                          rcv_sync_apply_req_q_o,
+    input bya_ecc_inject_t               rcv_ckpt_inject_q_o,
+    input logic                          rcv_safe_state_q_o,
+    input bya_cfg_t                      shadow_q,
+    input bya_cfg_t                      active_q,
+    input logic                          rollback,
+    input logic                          over_budget,
+    input logic                          in_recovery,
+    input logic                          overdue,
+    input logic                          inject_write,
+    input logic                          clr_counters,
+    input logic             [DATA_W-1:0] replay_diffs_q,
+    input logic                          replay_diff_seen_q
 );
 
   logic          past_valid_q;
@@ -147,6 +148,11 @@ module bya_recovery_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rollback |=> ctl.halt_both && ctl.hold_confirm && ctl.recovery);
 
+  // Every fault event, whatever its source, blocks the confirm of its own cycle
+  a_no_confirm_at_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fault_any || ckpt_rcv_ecc_fatal_q_i || overdue |-> !sig_rcv_confirm_q_i.valid);
+
   // ==========================================================================
   // Escalation
   // ==========================================================================
@@ -229,6 +235,7 @@ bind bya_recovery bya_recovery_chk u_recovery_chk (
     .sync_rcv_fault_q_i       (sync_rcv_fault_q_i),
     .mem_rcv_fault_q_i        (mem_rcv_fault_q_i),
     .log_rcv_diff_q_i         (log_rcv_diff_q_i),
+    .sig_rcv_confirm_q_i      (sig_rcv_confirm_q_i),
     .sync_rcv_apply_load_d_i  (sync_rcv_apply_load_d_i),
     .ckpt_rcv_restore_done_q_i(ckpt_rcv_restore_done_q_i),
     .ckpt_rcv_ecc_fatal_q_i   (ckpt_rcv_ecc_fatal_q_i),

@@ -26,6 +26,8 @@ module bya_signature_chk
     input bya_rollback_t                          rcv_sig_ctl_q_i,
     input bya_commit_beat_t                       sig_all_chk_commit_q_o,
     // verilator lint_on UNUSEDSIGNAL
+    input logic                                   sync_sig_fault_q_i,
+    input logic                                   mem_sig_fault_q_i,
     input bya_close_t                             sig_all_close_q_o,
     input bya_epoch_event_t                       sig_all_confirm_q_o,
     input bya_epoch_event_t                       sig_sync_chk_close_q_o,
@@ -201,10 +203,12 @@ module bya_signature_chk
       sig_sync_chk_close_q_o.valid
   ));
 
+  // A fault report of another unit blocks the confirm of its cycle
   a_close_gives_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sig_sync_chk_close_q_o.valid && !flush && !hold_confirm && !mismatch_seen_q |=>
-      sig_all_confirm_q_o.valid || sig_rcv_fault_q_o.valid || hold_confirm);
+      sig_all_confirm_q_o.valid || sig_rcv_fault_q_o.valid || hold_confirm ||
+      sync_sig_fault_q_i || mem_sig_fault_q_i);
 
   a_events_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -236,6 +240,10 @@ module bya_signature_chk
   a_hold_confirm_blocks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hold_confirm |-> !sig_all_confirm_q_o.valid && !sig_rcv_fault_q_o.valid);
+
+  a_fault_report_blocks_confirm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sync_sig_fault_q_i || mem_sig_fault_q_i |-> !sig_all_confirm_q_o.valid);
 
   a_confirm_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sig_all_confirm_q_o.valid && $past(
@@ -289,6 +297,8 @@ bind bya_signature bya_signature_chk #(
     .sync_sig_close_d_i    (sync_sig_close_d_i),
     .rcv_sig_ctl_q_i       (rcv_sig_ctl_q_i),
     .sig_all_chk_commit_q_o(sig_all_chk_commit_q_o),
+    .sync_sig_fault_q_i    (sync_sig_fault_q_i),
+    .mem_sig_fault_q_i     (mem_sig_fault_q_i),
     .sig_all_close_q_o     (sig_all_close_q_o),
     .sig_all_confirm_q_o   (sig_all_confirm_q_o),
     .sig_sync_chk_close_q_o(sig_sync_chk_close_q_o),

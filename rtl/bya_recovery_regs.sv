@@ -95,6 +95,7 @@ module bya_recovery_regs
   localparam int unsigned CTRL_CLR_FAULT = 1;
   localparam int unsigned CTRL_CLR_COUNTERS = 2;
   localparam int unsigned CTRL_CLR_WERR = 3;
+  localparam int unsigned CTRL_W = CTRL_CLR_WERR + 1;
 
   // Parameter ranges
   localparam logic [DATA_W-1:0] WATCHDOG_MAX = DATA_W'({WDOG_W{1'b1}});
@@ -252,7 +253,7 @@ module bya_recovery_regs
   always_comb begin
     write_ok = 1'b0;
     case (apb_paddr_i)
-      REG_CTRL: write_ok = 1'b1;
+      REG_CTRL: write_ok = wdata[DATA_W-1:CTRL_W] == '0;
       REG_DELAY: write_ok = wdata >= DELAY_MIN && wdata <= DELAY_MAX;
       REG_INTERVAL: write_ok = wdata >= INTERVAL_MIN && wdata <= INTERVAL_MAX;
       REG_DEV_BASE: write_ok = (wdata & ~shadow_q.dev_mask) == '0;

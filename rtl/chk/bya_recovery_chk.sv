@@ -9,39 +9,44 @@
 module bya_recovery_chk
   import bya_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          apb_psel_i,
-    input logic                          apb_penable_i,
-    input logic                          apb_pwrite_i,
-    input logic             [DATA_W-1:0] apb_prdata_o,
-    input logic                          apb_pready_o,
-    input logic                          apb_pslverr_o,
-    input logic                          pri_rcv_halt_q_i,
-    input bya_fault_t                    sig_rcv_fault_q_i,
-    input bya_fault_t                    sync_rcv_fault_q_i,
-    input bya_fault_t                    mem_rcv_fault_q_i,
-    input logic                          log_rcv_diff_q_i,
-    input bya_epoch_event_t              sig_rcv_confirm_q_i,
-    input logic                          sync_rcv_apply_load_d_i,
-    input logic                          ckpt_rcv_restore_done_q_i,
-    input logic                          ckpt_rcv_ecc_fatal_q_i,
-    input logic                          ckpt_rcv_inject_done_q_i,
-    input bya_rollback_t                 rcv_all_ctl_q_o,
-    input logic                          rcv_sync_apply_req_q_o,
-    input bya_ecc_inject_t               rcv_ckpt_inject_q_o,
-    input logic                          rcv_safe_state_q_o,
-    input bya_cfg_t                      shadow_q,
-    input bya_cfg_t                      active_q,
-    input logic                          rollback,
-    input logic                          over_budget,
-    input logic                          in_recovery,
-    input logic                          overdue,
-    input logic                          inject_write,
-    input logic                          clr_counters,
-    input logic             [DATA_W-1:0] replay_diffs_q,
-    input logic                          replay_diff_seen_q
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              apb_psel_i,
+    input logic                              apb_penable_i,
+    input logic                              apb_pwrite_i,
+    input logic             [APB_ADDR_W-1:0] apb_paddr_i,
+    input logic             [    DATA_W-1:0] apb_pwdata_i,
+    input logic             [    DATA_W-1:0] apb_prdata_o,
+    input logic                              apb_pready_o,
+    input logic                              apb_pslverr_o,
+    input logic                              pri_rcv_halt_q_i,
+    input bya_fault_t                        sig_rcv_fault_q_i,
+    input bya_fault_t                        sync_rcv_fault_q_i,
+    input bya_fault_t                        mem_rcv_fault_q_i,
+    input logic                              log_rcv_diff_q_i,
+    input bya_epoch_event_t                  sig_rcv_confirm_q_i,
+    input logic                              sync_rcv_apply_load_d_i,
+    input logic                              ckpt_rcv_restore_done_q_i,
+    input logic                              ckpt_rcv_ecc_fatal_q_i,
+    input logic                              ckpt_rcv_inject_done_q_i,
+    input bya_rollback_t                     rcv_all_ctl_q_o,
+    input logic                              rcv_sync_apply_req_q_o,
+    input bya_ecc_inject_t                   rcv_ckpt_inject_q_o,
+    input logic                              rcv_safe_state_q_o,
+    input bya_cfg_t                          shadow_q,
+    input bya_cfg_t                          active_q,
+    input logic                              rollback,
+    input logic                              over_budget,
+    input logic                              in_recovery,
+    input logic                              overdue,
+    input logic                              inject_write,
+    input logic                              clr_counters,
+    input logic             [    DATA_W-1:0] replay_diffs_q,
+    input logic                              replay_diff_seen_q
 );
+
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam int unsigned CTRL_W = 4;
 
   logic          past_valid_q;
   logic          access;
@@ -87,6 +92,11 @@ module bya_recovery_chk
 
   a_pslverr_only_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pslverr_o |-> access);
+
+  a_ctrl_upper_bits_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    access && apb_pwrite_i && apb_paddr_i == REG_CTRL && apb_pwdata_i[DATA_W-1:CTRL_W] != '0 |->
+      apb_pslverr_o);
 
   a_error_changes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -227,6 +237,8 @@ bind bya_recovery bya_recovery_chk u_recovery_chk (
     .apb_psel_i               (apb_psel_i),
     .apb_penable_i            (apb_penable_i),
     .apb_pwrite_i             (apb_pwrite_i),
+    .apb_paddr_i              (apb_paddr_i),
+    .apb_pwdata_i             (apb_pwdata_i),
     .apb_prdata_o             (apb_prdata_o),
     .apb_pready_o             (apb_pready_o),
     .apb_pslverr_o            (apb_pslverr_o),

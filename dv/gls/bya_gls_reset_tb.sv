@@ -5,7 +5,11 @@
 `timescale 1ns / 1ps
 
 module bya_gls_reset_tb;
-  import bya_pkg::*;
+  import bya_pkg::bya_commit_beat_t;
+  import bya_pkg::bya_fetch_req_t;
+  import bya_pkg::bya_data_req_t;
+  import bya_pkg::bya_core_in_t;
+  import bya_pkg::bya_restore_t;
 
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned CHECK_CYCLES = 64;

@@ -3,7 +3,6 @@
 // ============================================================================
 
 module bya_axi_mem_model
-  import bya_pkg::*;
   import bya_tb_pkg::*;
 (
     input logic        clk_i,

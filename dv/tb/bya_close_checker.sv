@@ -3,7 +3,10 @@
 // ============================================================================
 
 module bya_close_checker
-  import bya_pkg::*;
+  import bya_pkg::bya_commit_beat_t;
+  import bya_pkg::bya_data_req_t;
+  import bya_pkg::bya_core_in_t;
+  import bya_pkg::bya_restore_t;
   import bya_tb_pkg::*;
 (
     input logic        clk_i,
@@ -38,8 +41,9 @@ module bya_close_checker
     input logic safe_state_i,
 
     // Seen inside the block: the close event and the parameters in force
-    input bya_close_t close_i,
-    input bya_cfg_t   cfg_i
+    input logic                close_i,
+    input logic [ICOUNT_W-1:0] close_count_i,
+    input params_t             cfg_i
 );
 
   // ==========================================================================
@@ -113,8 +117,8 @@ module bya_close_checker
   } log_entry_t;
 
   // Parameters: shadows from APB writes, in force from the block
-  bya_cfg_t               shadow;
-  bya_cfg_t               active_q;
+  params_t                shadow;
+  params_t                active_q;
   bit                     apply_wait;
   bit                     apply_parked;
   bit                     apply_blocked;
@@ -383,9 +387,9 @@ module bya_close_checker
       fail("epoch with no instruction closed");
       return;
     end
-    if (64'(close_i.count) != (epoch_count & ((64'd1 << ICOUNT_W) - 1))) begin
+    if (64'(close_count_i) != (epoch_count & ((64'd1 << ICOUNT_W) - 1))) begin
       fail($sformatf(
-           "close event counts %0d instructions, the epoch holds %0d", close_i.count, epoch_count));
+           "close event counts %0d instructions, the epoch holds %0d", close_count_i, epoch_count));
     end
 
     triggers_due(due, with_beat, beat);
@@ -450,8 +454,8 @@ module bya_close_checker
     bit due[TRIG_KINDS];
     bit fault_sign;
     if (!rst_ni) begin
-      shadow            = CFG_RESET;
-      active_q          = CFG_RESET;
+      shadow            = PARAMS_RESET;
+      active_q          = PARAMS_RESET;
       apply_wait        = 1'b0;
       apply_parked      = 1'b0;
       apply_blocked     = 1'b0;
@@ -608,7 +612,7 @@ module bya_close_checker
       end else begin
         log_due = 1'b0;
       end
-      if (log_due && !close_i.valid && cycle_i > log_due_cycle + LEVEL_SLACK && !log_overrun_reported) begin
+      if (log_due && !close_i && cycle_i > log_due_cycle + LEVEL_SLACK && !log_overrun_reported) begin
         fail($sformatf(
              "epoch of %0d instructions ran past the log's high water (at least %0d entries since cycle %0d)",
              epoch_count,
@@ -623,7 +627,7 @@ module bya_close_checker
       triggers_due(due, with_beat, pri_commit_i);
       if (due[TRIG_COUNT] || due[TRIG_STORES] || due[TRIG_ACTUATOR] || due[TRIG_INTERRUPT]) begin
         mandatory_checked++;
-        if (!close_i.valid) begin
+        if (!close_i) begin
           for (int i = 0; i <= int'(TRIG_INTERRUPT); i++) begin
             if (due[i] && i != int'(TRIG_AGE)) begin
               fail($sformatf(
@@ -641,7 +645,7 @@ module bya_close_checker
       end
 
       // The age trigger closes at the last instruction in the cycle it is due
-      if (due[TRIG_AGE] && !mid_instruction && !close_i.valid && !pri_restore_i.active &&
+      if (due[TRIG_AGE] && !mid_instruction && !close_i && !pri_restore_i.active &&
           !age_reported) begin
         fail($sformatf(
              "epoch of %0d instructions ran past its age trigger (first commit at cycle %0d)",
@@ -652,7 +656,7 @@ module bya_close_checker
         age_reported = 1'b1;
       end
 
-      if (close_i.valid) check_close(with_beat, pri_commit_i);
+      if (close_i) check_close(with_beat, pri_commit_i);
 
       // Store response: the slot is held from here
       if (request_open && pri_core_in_i.data_rsp_valid) begin

@@ -8,47 +8,66 @@
 // few internal flags. Each count is printed as a COVER line at the end of the
 // run, and make coverage adds them up over the passing runs.
 module bya_cover
-  import bya_pkg::*;
+  import bya_pkg::bya_commit_beat_t;
+  import bya_tb_pkg::*;
 (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input bya_cfg_t                          cfg_i,
-    input bya_rollback_t                     control_i,
-    input bya_fault_t                        fault_i,
-    input bya_mem_status_t                   mem_status_i,
-    input logic             [           1:0] unconfirmed_i,
-    input logic                              close_i,
-    input logic                              confirm_i,
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    // Parameters in force
+    input logic             [     ICOUNT_W-1:0] cfg_interval_i,
+    input logic             [      DELAY_W-1:0] cfg_delay_i,
+    input logic             [             31:0] cfg_dev_base_i,
+    input logic             [             31:0] cfg_dev_mask_i,
+    input logic             [             31:0] cfg_act_base_i,
+    input logic             [             31:0] cfg_act_mask_i,
+    input logic                                 cfg_spec_en_i,
+    input logic             [             31:0] cfg_spec_base_i,
+    input logic             [             31:0] cfg_spec_mask_i,
+    // Rollback control, fault record and memory path status
+    input logic                                 halt_both_i,
+    input logic                                 safe_state_i,
+    input logic                                 flush_i,
+    input logic                                 fault_valid_i,
+    input logic             [              3:0] fault_cause_i,
+    input logic                                 fifo_high_water_i,
+    input logic                                 store_wait_i,
+    input logic                                 devload_wait_unconfirmed_i,
+    input logic                                 devload_wait_log_i,
+    input logic                                 devload_wait_confirm_i,
+    input logic             [STORE_COUNT_W-1:0] store_count_i,
+    input logic             [              1:0] unconfirmed_i,
+    input logic                                 close_i,
+    input logic                                 confirm_i,
     // Close triggers inside the sync controller
-    input logic                              beat_last_i,
-    input logic                              count_hit_i,
-    input logic                              store_hit_i,
-    input logic                              beat_store_i,
-    input logic                              beat_actuator_i,
-    input logic                              beat_irq_entry_i,
-    input logic                              age_due_i,
-    input logic                              open_busy_i,
-    input logic                              apply_force_i,
+    input logic                                 beat_last_i,
+    input logic                                 count_hit_i,
+    input logic                                 store_hit_i,
+    input logic                                 beat_store_i,
+    input logic                                 beat_actuator_i,
+    input logic                                 beat_irq_entry_i,
+    input logic                                 age_due_i,
+    input logic                                 open_busy_i,
+    input logic                                 apply_force_i,
     // Queues, forwarding, restore and replay
-    input logic                              forward_i,
-    input logic                              log_full_i,
-    input logic                              log_high_water_i,
-    input logic                              log_diff_i,
-    input logic                              ecc_event_i,
-    input logic                              restore_active_i,
-    input bya_commit_beat_t                  pri_commit_i,
-    input bya_commit_beat_t                  chk_commit_i,
+    input logic                                 forward_i,
+    input logic                                 log_full_i,
+    input logic                                 log_high_water_i,
+    input logic                                 log_diff_i,
+    input logic                                 ecc_event_i,
+    input logic                                 restore_active_i,
+    input bya_commit_beat_t                     pri_commit_i,
+    input bya_commit_beat_t                     chk_commit_i,
     // AXI read address and APB
-    input logic                              arvalid_i,
-    input logic                              arready_i,
-    input logic             [    ADDR_W-1:0] araddr_i,
-    input logic             [           2:0] arprot_i,
-    input logic                              psel_i,
-    input logic                              penable_i,
-    input logic                              pwrite_i,
-    input logic             [APB_ADDR_W-1:0] paddr_i,
-    input logic                              pready_i,
-    input logic                              pslverr_i
+    input logic                                 arvalid_i,
+    input logic                                 arready_i,
+    input logic             [       ADDR_W-1:0] araddr_i,
+    input logic             [              2:0] arprot_i,
+    input logic                                 psel_i,
+    input logic                                 penable_i,
+    input logic                                 pwrite_i,
+    input logic             [   APB_ADDR_W-1:0] paddr_i,
+    input logic                                 pready_i,
+    input logic                                 pslverr_i
 );
 
   localparam int unsigned DELAYS[3] = '{1, 8, 32};
@@ -175,17 +194,21 @@ module bya_cover
   // ==========================================================================
   // Observed signals
   // ==========================================================================
-  bya_cfg_t              cfg;
-  bya_rollback_t         control;
-  bya_fault_t            fault;
-  bya_mem_status_t       mem_status;
-  logic            [1:0] unconfirmed;
-  logic                  close;
+  params_t       cfg;
+  logic    [1:0] unconfirmed;
+  logic          close;
 
-  assign cfg         = cfg_i;
-  assign control     = control_i;
-  assign fault       = fault_i;
-  assign mem_status  = mem_status_i;
+  assign cfg         = '{
+      interval:  cfg_interval_i,
+      delay:     cfg_delay_i,
+      dev_base:  cfg_dev_base_i,
+      dev_mask:  cfg_dev_mask_i,
+      act_base:  cfg_act_base_i,
+      act_mask:  cfg_act_mask_i,
+      spec_en:   cfg_spec_en_i,
+      spec_base: cfg_spec_base_i,
+      spec_mask: cfg_spec_mask_i
+  };
   assign unconfirmed = unconfirmed_i;
   assign close       = close_i;
 
@@ -201,14 +224,14 @@ module bya_cover
         if (beat_irq_entry_i) hit("close_irq_entry");
       end
       if (age_due_i && open_busy_i) hit("close_age");
-      if (mem_status.high_water) hit("close_high_water_fifo");
+      if (fifo_high_water_i) hit("close_high_water_fifo");
       if (log_high_water_i) hit("close_high_water_log");
-      if (mem_status.store_wait) hit("close_forced_store_wait");
-      if (mem_status.devload_wait_unconf) hit("close_forced_devload_unconfirmed");
-      if (mem_status.devload_wait_log) hit("close_forced_devload_log");
-      if (mem_status.devload_wait_confirm) hit("close_forced_checked_read");
+      if (store_wait_i) hit("close_forced_store_wait");
+      if (devload_wait_unconfirmed_i) hit("close_forced_devload_unconfirmed");
+      if (devload_wait_log_i) hit("close_forced_devload_log");
+      if (devload_wait_confirm_i) hit("close_forced_checked_read");
       if (apply_force_i) hit("close_forced_apply");
-      if (control.halt_both || control.safe_state) hit("close_forced_rollback");
+      if (halt_both_i || safe_state_i) hit("close_forced_rollback");
     end
   end
 
@@ -219,12 +242,12 @@ module bya_cover
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) halt_both_q <= 1'b0;
-    else halt_both_q <= control.halt_both;
+    else halt_both_q <= halt_both_i;
   end
 
   always @(posedge clk_i) begin
-    if (rst_ni && fault.valid) begin
-      case (fault.cause)
+    if (rst_ni && fault_valid_i) begin
+      case (fault_cause_i)
         CAUSE_MISMATCH: begin
           hit("fault_mismatch");
           if (unconfirmed >= 2) hit("corner_mismatch_later_epoch");
@@ -235,12 +258,12 @@ module bya_cover
         CAUSE_DEVREQ:        hit("fault_devreq");
         CAUSE_ECC:           hit("fault_ecc");
         CAUSE_BUDGET:        hit("fault_budget");
-        default:             hit($sformatf("fault_cause_%0d", fault.cause));
+        default:             hit($sformatf("fault_cause_%0d", fault_cause_i));
       endcase
     end
 
     // Later epochs behind the failed one when the rollback halts both cores
-    if (rst_ni && control.halt_both && !halt_both_q) begin
+    if (rst_ni && halt_both_i && !halt_both_q) begin
       case (unconfirmed)
         2'd1:    hit("rollback_later_0");
         2'd2:    hit("rollback_later_1");
@@ -258,8 +281,8 @@ module bya_cover
   logic                                      forwarded_q;
   logic                                      forwarded_at_flush_q;
   logic                                      flush_q;
-  logic        [$bits(mem_status.count)-1:0] count_before_flush_q;
-  logic        [$bits(mem_status.count)-1:0] count_at_flush_q;
+  logic        [$bits(store_count_i)-1:0] count_before_flush_q;
+  logic        [$bits(store_count_i)-1:0] count_at_flush_q;
   int unsigned                               settle_q;
   int unsigned                               pri_irq_entries;
   int unsigned                               chk_irq_entries;
@@ -275,19 +298,19 @@ module bya_cover
       pri_irq_entries      <= 0;
       chk_irq_entries      <= 0;
     end else begin
-      flush_q <= control.flush;
-      if (!control.flush) count_before_flush_q <= mem_status.count;
+      flush_q <= flush_i;
+      if (!flush_i) count_before_flush_q <= store_count_i;
       if (forward_i) forwarded_q <= 1'b1;
       else if (unconfirmed == '0) forwarded_q <= 1'b0;
       // The store count is registered, so it is read a few cycles after the flush
-      if (control.flush && !flush_q) begin
+      if (flush_i && !flush_q) begin
         forwarded_at_flush_q <= forwarded_q;
         count_at_flush_q     <= count_before_flush_q;
         forwarded_q          <= 1'b0;
         settle_q             <= 4;
       end else if (settle_q != 0) begin
         settle_q <= settle_q - 1;
-        if (settle_q == 1 && forwarded_at_flush_q && mem_status.count < count_at_flush_q) begin
+        if (settle_q == 1 && forwarded_at_flush_q && store_count_i < count_at_flush_q) begin
           hit("corner_rollback_forwarded_store");
         end
       end
@@ -304,7 +327,7 @@ module bya_cover
           chk_irq_entries <= chk_irq_entries + 1;
         end
       end
-      if (control.halt_both && !halt_both_q && pri_irq_entries > chk_irq_entries) begin
+      if (halt_both_i && !halt_both_q && pri_irq_entries > chk_irq_entries) begin
         hit("corner_irq_in_stagger");
       end
 
@@ -329,7 +352,7 @@ module bya_cover
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (mem_status.count == STORE_FIFO_DEPTH) begin
+      if (store_count_i == STORE_FIFO_DEPTH) begin
         hit("store_fifo_full");
         if (cfg.interval == 16 && cfg.delay == 32) hit("corner_fifo_full_i16_d32");
       end
@@ -362,40 +385,56 @@ module bya_cover
 endmodule
 
 bind bya_dcls bya_cover u_cover (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cfg_i           (rcv_all_cfg_q),
-    .control_i       (rcv_all_ctl_q),
-    .fault_i         (u_recovery.seq_regs_fault_d),
-    .mem_status_i    (mem_sync_status_q),
-    .unconfirmed_i   (sync_rcv_unconfirmed_q),
-    .close_i         (sync_sig_close_d.valid),
-    .confirm_i       (sig_all_confirm_q.valid),
-    .beat_last_i     (u_sync_ctrl.beat_last),
-    .count_hit_i     (u_sync_ctrl.count_hit),
-    .store_hit_i     (u_sync_ctrl.store_hit),
-    .beat_store_i    (u_sync_ctrl.beat_store),
-    .beat_actuator_i (u_sync_ctrl.beat_actuator),
-    .beat_irq_entry_i(u_sync_ctrl.beat_irq_entry),
-    .age_due_i       (u_sync_ctrl.age_due_q),
-    .open_busy_i     (u_sync_ctrl.open_busy_q),
-    .apply_force_i   (u_sync_ctrl.apply_force),
-    .forward_i       (u_store_fifo.u_fwd.s1_valid_q && (u_store_fifo.u_fwd.mask_s2 != '0)),
-    .log_full_i      (log_mem_full_q),
-    .log_high_water_i(log_sync_high_water_q),
-    .log_diff_i      (log_rcv_diff_q),
-    .ecc_event_i     (ckpt_rcv_ecc_corrected_q || ckpt_rcv_ecc_fatal_q),
-    .restore_active_i(pri_restore_o.active),
-    .pri_commit_i    (pri_commit_i),
-    .chk_commit_i    (chk_commit_i),
-    .arvalid_i       (axi_arvalid_o),
-    .arready_i       (axi_arready_i),
-    .araddr_i        (axi_araddr_o),
-    .arprot_i        (axi_arprot_o),
-    .psel_i          (apb_psel_i),
-    .penable_i       (apb_penable_i),
-    .pwrite_i        (apb_pwrite_i),
-    .paddr_i         (apb_paddr_i),
-    .pready_i        (apb_pready_o),
-    .pslverr_i       (apb_pslverr_o)
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_ni),
+    .cfg_interval_i             (rcv_all_cfg_q.interval),
+    .cfg_delay_i                (rcv_all_cfg_q.delay),
+    .cfg_dev_base_i             (rcv_all_cfg_q.dev_base),
+    .cfg_dev_mask_i             (rcv_all_cfg_q.dev_mask),
+    .cfg_act_base_i             (rcv_all_cfg_q.act_base),
+    .cfg_act_mask_i             (rcv_all_cfg_q.act_mask),
+    .cfg_spec_en_i              (rcv_all_cfg_q.spec_en),
+    .cfg_spec_base_i            (rcv_all_cfg_q.spec_base),
+    .cfg_spec_mask_i            (rcv_all_cfg_q.spec_mask),
+    .halt_both_i                (rcv_all_ctl_q.halt_both),
+    .safe_state_i               (rcv_all_ctl_q.safe_state),
+    .flush_i                    (rcv_all_ctl_q.flush),
+    .fault_valid_i              (u_recovery.seq_regs_fault_d.valid),
+    .fault_cause_i              (u_recovery.seq_regs_fault_d.cause),
+    .fifo_high_water_i          (mem_sync_status_q.high_water),
+    .store_wait_i               (mem_sync_status_q.store_wait),
+    .devload_wait_unconfirmed_i (mem_sync_status_q.devload_wait_unconf),
+    .devload_wait_log_i         (mem_sync_status_q.devload_wait_log),
+    .devload_wait_confirm_i     (mem_sync_status_q.devload_wait_confirm),
+    .store_count_i              (mem_sync_status_q.count),
+    .unconfirmed_i              (sync_rcv_unconfirmed_q),
+    .close_i                    (sync_sig_close_d.valid),
+    .confirm_i                  (sig_all_confirm_q.valid),
+    .beat_last_i                (u_sync_ctrl.beat_last),
+    .count_hit_i                (u_sync_ctrl.count_hit),
+    .store_hit_i                (u_sync_ctrl.store_hit),
+    .beat_store_i               (u_sync_ctrl.beat_store),
+    .beat_actuator_i            (u_sync_ctrl.beat_actuator),
+    .beat_irq_entry_i           (u_sync_ctrl.beat_irq_entry),
+    .age_due_i                  (u_sync_ctrl.age_due_q),
+    .open_busy_i                (u_sync_ctrl.open_busy_q),
+    .apply_force_i              (u_sync_ctrl.apply_force),
+    .forward_i                  (u_store_fifo.u_fwd.s1_valid_q && (u_store_fifo.u_fwd.mask_s2 != '0)),
+    .log_full_i                 (log_mem_full_q),
+    .log_high_water_i           (log_sync_high_water_q),
+    .log_diff_i                 (log_rcv_diff_q),
+    .ecc_event_i                (ckpt_rcv_ecc_corrected_q || ckpt_rcv_ecc_fatal_q),
+    .restore_active_i           (pri_restore_o.active),
+    .pri_commit_i               (pri_commit_i),
+    .chk_commit_i               (chk_commit_i),
+    .arvalid_i                  (axi_arvalid_o),
+    .arready_i                  (axi_arready_i),
+    .araddr_i                   (axi_araddr_o),
+    .arprot_i                   (axi_arprot_o),
+    .psel_i                     (apb_psel_i),
+    .penable_i                  (apb_penable_i),
+    .pwrite_i                   (apb_pwrite_i),
+    .paddr_i                    (apb_paddr_i),
+    .pready_i                   (apb_pready_o),
+    .pslverr_i                  (apb_pslverr_o)
 );

@@ -3,7 +3,9 @@
 // ============================================================================
 
 module bya_ref_model
-  import bya_pkg::*;
+  import bya_pkg::bya_commit_beat_t;
+  import bya_pkg::bya_data_req_t;
+  import bya_pkg::bya_core_in_t;
   import bya_tb_pkg::*;
 (
     input logic        clk_i,

@@ -3,7 +3,11 @@
 // ============================================================================
 
 module bya_seq_core
-  import bya_pkg::*;
+  import bya_pkg::bya_commit_beat_t;
+  import bya_pkg::bya_fetch_req_t;
+  import bya_pkg::bya_data_req_t;
+  import bya_pkg::bya_core_in_t;
+  import bya_pkg::bya_restore_t;
   import bya_tb_pkg::*;
 #(
     parameter bit IS_CHECKER = 1'b0

@@ -5,7 +5,11 @@
 `timescale 1ns / 1ps
 
 module bya_sig_monitor
-  import bya_pkg::*;
+  import bya_pkg::bya_commit_beat_t;
+  import bya_pkg::bya_fetch_req_t;
+  import bya_pkg::bya_data_req_t;
+  import bya_pkg::bya_core_in_t;
+  import bya_pkg::bya_restore_t;
   import bya_tb_pkg::*;
 (
     input logic             clk_i,
@@ -21,22 +25,22 @@ module bya_sig_monitor
     input bya_core_in_t     chk_core_in_i,
     input bya_restore_t     chk_restore_i,
     // Epoch boundaries and the compared signatures, taken from the design
-    input bya_close_t       close_i,
+    input logic             close_i,
     input logic             flush_i,
     input logic             compare_i,
-    input bya_sig_t         compare_pri_sig_i,
-    input bya_sig_t         compare_chk_sig_i
+    input signature_t       compare_pri_sig_i,
+    input signature_t       compare_chk_sig_i
 );
 
 
   typedef struct {
-    bya_sig_t    signature;
+    signature_t  signature;
     int unsigned count;
   } epoch_t;
 
   typedef struct {
-    bya_sig_t pri_sig;
-    bya_sig_t chk_sig;
+    signature_t pri_sig;
+    signature_t chk_sig;
   } pair_t;
 
   // Requests of one core since its last beat, and its open epoch
@@ -45,7 +49,7 @@ module bya_sig_monitor
     logic [ADDR_W-1:0]     fetch_fold;
     int unsigned           data_requests;
     bya_sig_word_t         word_q;
-    bya_sig_t              crc;
+    signature_t            crc;
     int unsigned           count;
   } core_t;
 
@@ -61,10 +65,10 @@ module bya_sig_monitor
 
   // The published check value of this CRC from a zero start is
   // 0x6C40DF5F0B497347 over the ASCII string "123456789".
-  function automatic bya_sig_t check_value();
-    string    text;
-    bya_sig_t crc;
-    logic     feedback;
+  function automatic signature_t check_value();
+    string      text;
+    signature_t crc;
+    logic       feedback;
     text = "123456789";
     crc  = '0;
     for (int c = 0; c < text.len(); c++) begin
@@ -84,6 +88,11 @@ module bya_sig_monitor
   initial begin
     if (check_value() !== 64'h6C40_DF5F_0B49_7347) begin
       report($sformatf("CRC-64 check value 0x%016x", check_value()));
+    end
+    if ($bits(bya_commit_beat_t) != COMMIT_BEAT_W || $bits(bya_data_req_t) != DATA_REQ_W ||
+        $bits(bya_sig_word_t) != SIG_WORD_W) begin
+      report($sformatf("signature word of %0d bits, beat %0d, data request %0d",
+                       $bits(bya_sig_word_t), $bits(bya_commit_beat_t), $bits(bya_data_req_t)));
     end
   end
 
@@ -134,7 +143,7 @@ module bya_sig_monitor
   endfunction
 
   // Fold of the word sampled in the previous cycle, and its instruction count
-  function automatic bya_sig_t core_crc_after(core_t core);
+  function automatic signature_t core_crc_after(core_t core);
     return core.word_q.beat.valid ? sig_word_fold(core.crc, core.word_q) : core.crc;
   endfunction
 
@@ -161,8 +170,8 @@ module bya_sig_monitor
       closed.delete();
       expected.delete();
     end else begin
-      bya_sig_t    pri_after;
-      bya_sig_t    chk_after;
+      signature_t  pri_after;
+      signature_t  chk_after;
       int unsigned pri_count_after;
       int unsigned chk_count_after;
 
@@ -205,7 +214,7 @@ module bya_sig_monitor
         expected.delete();
       end else begin
         // Primary close; one decided next to a flush belongs to the discarded epochs
-        if (close_i.valid) begin
+        if (close_i) begin
           if (!flush_q) begin
             closed.push_back('{signature: pri_after, count: pri_count_after});
             primary_closes++;

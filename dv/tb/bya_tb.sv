@@ -5,7 +5,11 @@
 `timescale 1ns / 1ps
 
 module bya_tb;
-  import bya_pkg::*;
+  import bya_pkg::bya_commit_beat_t;
+  import bya_pkg::bya_fetch_req_t;
+  import bya_pkg::bya_data_req_t;
+  import bya_pkg::bya_core_in_t;
+  import bya_pkg::bya_restore_t;
   import bya_tb_pkg::*;
   import bya_apb_pkg::*;
 
@@ -355,7 +359,7 @@ module bya_tb;
       .chk_data_req_i   (chk_data_req),
       .chk_core_in_i    (chk_core_in),
       .chk_restore_i    (chk_restore),
-      .close_i          (u_dut.sig_all_close_q),
+      .close_i          (u_dut.sig_all_close_q.valid),
       .flush_i          (u_dut.rcv_all_ctl_q.flush),
       .compare_i        (u_dut.sig_sync_chk_close_q.valid),
       .compare_pri_sig_i(u_dut.u_signature.compare_pri_sig_s2),
@@ -365,6 +369,19 @@ module bya_tb;
   // ==========================================================================
   // Epoch close rules
   // ==========================================================================
+  // Fields of the design's own records, read one by one
+  params_t dut_cfg;
+
+  assign dut_cfg.interval  = u_dut.rcv_all_cfg_q.interval;
+  assign dut_cfg.delay     = u_dut.rcv_all_cfg_q.delay;
+  assign dut_cfg.dev_base  = u_dut.rcv_all_cfg_q.dev_base;
+  assign dut_cfg.dev_mask  = u_dut.rcv_all_cfg_q.dev_mask;
+  assign dut_cfg.act_base  = u_dut.rcv_all_cfg_q.act_base;
+  assign dut_cfg.act_mask  = u_dut.rcv_all_cfg_q.act_mask;
+  assign dut_cfg.spec_en   = u_dut.rcv_all_cfg_q.spec_en;
+  assign dut_cfg.spec_base = u_dut.rcv_all_cfg_q.spec_base;
+  assign dut_cfg.spec_mask = u_dut.rcv_all_cfg_q.spec_mask;
+
   bya_close_checker u_close (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -389,8 +406,9 @@ module bya_tb;
       .pready_i      (apb_pready),
       .pslverr_i     (apb_pslverr),
       .safe_state_i  (safe_state),
-      .close_i       (u_dut.sync_sig_close_d),
-      .cfg_i         (u_dut.rcv_all_cfg_q)
+      .close_i       (u_dut.sync_sig_close_d.valid),
+      .close_count_i (u_dut.sync_sig_close_d.count),
+      .cfg_i         (dut_cfg)
   );
 
   function automatic int monitor_errors();

@@ -3,7 +3,12 @@
 // ============================================================================
 
 module bya_tb_assert
-  import bya_pkg::*;
+  import bya_pkg::bya_commit_beat_t;
+  import bya_pkg::bya_fetch_req_t;
+  import bya_pkg::bya_data_req_t;
+  import bya_pkg::bya_core_in_t;
+  import bya_pkg::bya_restore_t;
+  import bya_tb_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,

@@ -1,9 +1,86 @@
 // ============================================================================
-// bya_tb_pkg.sv : testbench types, memory map and program operations
+// bya_tb_pkg.sv : specification constants, memory map and program operations
 // ============================================================================
 
 package bya_tb_pkg;
-  import bya_pkg::*;
+  import bya_pkg::bya_commit_beat_t;
+  import bya_pkg::bya_data_req_t;
+
+  // ==========================================================================
+  // Sizes and formats
+  // ==========================================================================
+  // Kept apart from the design's package, so that a wrong limit, map, field
+  // or reset value in the RTL fails a test instead of moving the expected
+  // values with it.
+  localparam int unsigned XLEN          = 32;
+  localparam int unsigned ADDR_W        = 32;
+  localparam int unsigned DATA_W        = 32;
+  localparam int unsigned STRB_W        = 4;
+  localparam int unsigned SIZE_W        = 2;
+  localparam int unsigned IRQ_W         = 3;
+  localparam int unsigned APB_ADDR_W    = 12;
+  localparam int unsigned DELAY_W       = 6;
+  localparam int unsigned ICOUNT_W      = 17;
+  localparam int unsigned RETRY_W       = 4;
+  localparam int unsigned WDOG_W        = 20;
+  localparam int unsigned EPOCH_ID_W    = 2;
+  localparam int unsigned SIG_W         = 64;
+  localparam int unsigned IMAGE_WORDS   = 84;
+  localparam int unsigned IMAGE_IDX_W   = 7;
+  localparam int unsigned COMMIT_BEAT_W = 181;
+  localparam int unsigned DATA_REQ_W    = 36;
+  localparam int unsigned SIG_WORD_W    = 249;
+
+  // ==========================================================================
+  // Limits
+  // ==========================================================================
+  localparam int unsigned RESTORE_BOUND     = 128;
+  localparam int unsigned SAFE_STATE_BOUND  = 8;
+  localparam int unsigned CHECKER_MARGIN    = 8;
+  localparam int unsigned DEVREQ_MARGIN     = 16;
+  localparam int unsigned MAX_UNCONFIRMED   = 3;
+  localparam int unsigned EPOCH_STORE_LIMIT = 8;
+  localparam int unsigned STORE_FIFO_DEPTH  = 64;
+  localparam int unsigned STORE_HIGH_WATER  = 48;
+  localparam int unsigned REPLAY_DEPTH      = 256;
+  localparam int unsigned REPLAY_HIGH_WATER = 192;
+  localparam int unsigned STORE_COUNT_W     = $clog2(STORE_FIFO_DEPTH + 1);
+
+  localparam int unsigned DELAY_MIN         = 1;
+  localparam int unsigned DELAY_MAX         = 32;
+  localparam int unsigned INTERVAL_MIN      = 16;
+  localparam int unsigned INTERVAL_MAX      = 65_536;
+  localparam int unsigned WATCHDOG_MIN      = 64;
+
+  // ==========================================================================
+  // Image words
+  // ==========================================================================
+  localparam int unsigned IMG_PC         = 0;
+  localparam int unsigned IMG_X_BASE     = 1;
+  localparam int unsigned IMG_F_BASE     = 32;
+  localparam int unsigned IMG_FCSR       = 64;
+  localparam int unsigned IMG_MSTATUS    = 65;
+  localparam int unsigned IMG_MSTATUSH   = 66;
+  localparam int unsigned IMG_MISA       = 67;
+  localparam int unsigned IMG_MIE        = 68;
+  localparam int unsigned IMG_MTVEC      = 69;
+  localparam int unsigned IMG_MCOUNTEN   = 70;
+  localparam int unsigned IMG_MCOUNTINH  = 71;
+  localparam int unsigned IMG_MSCRATCH   = 72;
+  localparam int unsigned IMG_MEPC       = 73;
+  localparam int unsigned IMG_MCAUSE     = 74;
+  localparam int unsigned IMG_MTVAL      = 75;
+  localparam int unsigned IMG_MIP        = 76;
+  localparam int unsigned IMG_MENVCFG    = 77;
+  localparam int unsigned IMG_MENVCFGH   = 78;
+  localparam int unsigned IMG_MSECCFG    = 79;
+  localparam int unsigned IMG_MSECCFGH   = 80;
+  localparam int unsigned IMG_MTINST     = 81;
+  localparam int unsigned IMG_MTVAL2     = 82;
+  localparam int unsigned IMG_MCONFIGPTR = 83;
+
+  localparam logic [31:0] RESET_PC       = 32'h8000_0000;
+  localparam logic [31:0] MISA_RESET     = 32'h4000_1120;
 
   // ==========================================================================
   // Memory map of the testbench system
@@ -82,6 +159,72 @@ package bya_tb_pkg;
   localparam int unsigned STATUS_WRITE_ERROR = 5;
   localparam int unsigned STATUS_IDLE = 6;
   localparam int unsigned STATUS_REPLAY_DIFF = 7;
+
+  // ==========================================================================
+  // Reset values
+  // ==========================================================================
+  localparam int unsigned DELAY_RESET        = 8;
+  localparam int unsigned INTERVAL_RESET     = 256;
+  localparam logic [31:0] DEV_BASE_RESET     = 32'h4000_0000;
+  localparam logic [31:0] DEV_MASK_RESET     = 32'hF000_0000;
+  localparam logic [31:0] ACT_BASE_RESET     = 32'h5000_0000;
+  localparam logic [31:0] ACT_MASK_RESET     = 32'hFFFF_0000;
+  localparam int unsigned RETRY_BUDGET_RESET = 3;
+  localparam int unsigned RETRY_WINDOW_RESET = 1_000_000;
+  localparam int unsigned WATCHDOG_RESET     = 4096;
+  localparam logic        SPEC_EN_RESET      = 1'b0;
+  localparam logic [31:0] SPEC_BASE_RESET    = 32'h0000_0000;
+  localparam logic [31:0] SPEC_MASK_RESET    = 32'h0000_0000;
+
+  // ==========================================================================
+  // Fault causes
+  // ==========================================================================
+  localparam int unsigned CAUSE_MISMATCH      = 1;
+  localparam int unsigned CAUSE_TIMEOUT       = 2;
+  localparam int unsigned CAUSE_WATCHDOG      = 3;
+  localparam int unsigned CAUSE_CHECKER_AHEAD = 4;
+  localparam int unsigned CAUSE_DEVREQ        = 5;
+  localparam int unsigned CAUSE_REPLAY        = 6;
+  localparam int unsigned CAUSE_ECC           = 7;
+  localparam int unsigned CAUSE_BUDGET        = 8;
+
+  // ==========================================================================
+  // Parameters in force
+  // ==========================================================================
+  typedef struct packed {
+    logic [ICOUNT_W-1:0] interval;
+    logic [DELAY_W-1:0]  delay;
+    logic [31:0]         dev_base;
+    logic [31:0]         dev_mask;
+    logic [31:0]         act_base;
+    logic [31:0]         act_mask;
+    logic                spec_en;
+    logic [31:0]         spec_base;
+    logic [31:0]         spec_mask;
+  } params_t;
+
+  localparam params_t PARAMS_RESET = '{
+      interval:  ICOUNT_W'(INTERVAL_RESET),
+      delay:     DELAY_W'(DELAY_RESET),
+      dev_base:  DEV_BASE_RESET,
+      dev_mask:  DEV_MASK_RESET,
+      act_base:  ACT_BASE_RESET,
+      act_mask:  ACT_MASK_RESET,
+      spec_en:   SPEC_EN_RESET,
+      spec_base: SPEC_BASE_RESET,
+      spec_mask: SPEC_MASK_RESET
+  };
+
+  // Device and actuator regions, and the speculative-read window. The window
+  // base is compared without the SPEC_EN bit.
+  function automatic bit in_region(logic [ADDR_W-1:0] addr, logic [31:0] base, logic [31:0] mask);
+    return (addr & mask) == base;
+  endfunction
+
+  function automatic bit in_spec_window(logic [ADDR_W-1:0] addr, logic enable, logic [31:0] base,
+                                        logic [31:0] mask);
+    return enable && ((addr & mask) == {base[31:2], 2'b00});
+  endfunction
 
   // ==========================================================================
   // Operations of the sequence core
@@ -247,6 +390,14 @@ package bya_tb_pkg;
   // Signature words
   // ==========================================================================
   localparam logic [63:0] SIG_POLY = 64'h42F0_E1EB_A9EA_3693;
+
+  typedef logic [SIG_W-1:0] signature_t;
+
+  typedef struct packed {
+    bya_commit_beat_t      beat;
+    logic [DATA_REQ_W-1:0] data_fold;
+    logic [ADDR_W-1:0]     fetch_fold;
+  } bya_sig_word_t;
 
   // Bit-serial CRC-64 of one signature word, most significant bit first
   function automatic logic [63:0] sig_word_fold(logic [63:0] crc, bya_sig_word_t word);

@@ -32,6 +32,17 @@ The signature monitor checks its CRC against the published check value of
 CRC-64 (0x6C40DF5F0B497347 over the ASCII string "123456789" from a zero
 start) before the first cycle.
 
+The top-level bench holds its own limits, widths, image word map, register
+map, reset values and fault cause codes in ``bya_tb_pkg``, typed from the
+Biya-DCLS Interface Specification (sections 3, 4, 5, 7 and 8). Of the
+design's package it imports only the port types of ``bya_dcls``, so a
+changed limit or reset value in the RTL fails the tests instead of moving
+the expected values with it. The close checker, the signature monitor and
+the cover module read single fields of the design's internal records (the
+parameters in force, the close event, the fault record and the memory path
+status). The unit benches test each unit at its own ports with the design's
+package, limits included.
+
 2 Coverage
 ==========
 

@@ -205,6 +205,7 @@ behaviour, each with its reason.
 | Faults before the flush | Faults reported up to the cycle after the flush join the rollback already under way instead of escalating, because the flush discards the epochs they report on. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
 | CI line on two cores | The line has been run on the 8-core machine only. On a 2-core machine make runs two parts at a time, and the CPU time of the parts suggests well over an hour; it has not been measured against the 120-minute limit. |
+| Limits in the unit benches | The unit benches of the sync controller and the store FIFO take the store FIFO depth and high-water mark, the checked-read margin, the limit of three unconfirmed epochs, the stagger depth, the epoch store limit, the checker's close margin, the fault cause codes and the region rule from the design's package. A change of one of these constants therefore moves their expected values with it. The top-level tests hold the specification's figures of their own. |
 | Interrupt lines in replay | Recorded lines stop at the trap's commit, so a handler that reads `mip` can see a different value in replay. |
 
 ## Sensor voter

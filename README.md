@@ -204,6 +204,7 @@ behaviour, each with its reason.
 | Unit synthesis margin before layout | Each unit is synthesized before its layout, and a unit that misses the clock by the synthesis layout estimate is stopped there. The state checkpoint passes this step by 2 ps and the replay log by 1 ps (`make pnr-unit-state_ckpt`, `make pnr-unit-replay_log`), although both meet the clock after layout by more than 170 ps, so a small change on their worst paths can stop their layout. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
 | CI line on two cores | The line has been run on the 8-core machine only. On a 2-core machine make runs two parts at a time, and the CPU time of the parts suggests well over an hour; it has not been measured against the 120-minute limit. |
+| Limits in the unit benches | The unit benches of the sync controller and the store FIFO take the store FIFO depth and high-water mark, the checked-read margin, the limit of three unconfirmed epochs, the stagger depth, the epoch store limit, the checker's close margin, the fault cause codes and the region rule from the design's package. A change of one of these constants therefore moves their expected values with it. The top-level tests hold the specification's figures of their own. |
 | Interrupt lines in replay | Recorded lines stop at the trap's commit, so a handler that reads `mip` can see a different value in replay. |
 
 ## Sensor voter

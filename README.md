@@ -159,18 +159,16 @@ Sign-off figures (details in Biya-DCLS Synthesis and Layout, section 4):
 
 | Check | Result | Make target |
 |---|---|---|
-| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 111,662 cells, 26,396 registers, 18,376.5 um2; worst slack +104 ps by the layout estimate, +101.3 ps by ideal clocks | `make synth` |
-| Forwarding lookup, stage 1 / stage 2, ideal clocks | +295.3 ps / +1,247.0 ps | `make synth` |
-| Replay log full flag, ideal clocks | +165.0 ps | `make synth` |
-| Layout of the seven units at the WC and BC corners | every net routed, 0 router DRC violations, worst setup +173.67 ps (WC, replay log), worst hold +7.78 ps (BC, store FIFO) | `make pnr` (run unit by unit as `make pnr-unit-<unit>`) |
+| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 112,051 cells, 26,397 registers, 18,406.6 um2; worst slack +118 ps by the layout estimate, -20.6 ps by ideal clocks before repair (known issues) | `make synth` |
+| Forwarding lookup, stage 1 / stage 2, ideal clocks | +361.1 ps / +1,235.8 ps | `make synth` |
+| Replay log full flag, ideal clocks | +152.2 ps | `make synth` |
+| Layout of the seven units at the WC and BC corners, reset release timed | every net routed, 0 router DRC violations, worst setup +175.41 ps (WC, replay log), worst hold +7.24 ps (BC, state checkpoint), worst recovery +817.63 ps (WC, signature unit), worst removal +21.42 ps (BC, stagger line) | `make pnr` (run unit by unit as `make pnr-unit-<unit>`) |
 | Routed netlists against their RTL | all seven equivalent | `make equiv` |
 | Synthesized netlist of the whole block | rb_devread_late passes, and every control output is known after reset from X | `make gls` |
 
-Every unit was laid out again from the current RTL, with the signature unit
-in its per-core submodules. The whole-block synthesis figures and the layouts
-of the replay log and the signature unit moved from their earlier values, and
-the other five units gave their earlier figures exactly. The changes are
-given in Biya-DCLS Synthesis and Layout, section 4.
+Every unit was laid out from the current RTL under constraints that time
+the reset release and take the minimum input delay from the launch side at
+each corner (Biya-DCLS Synthesis and Layout, section 2).
 
 Verification figures (details in Biya-DCLS Verification Results):
 
@@ -202,6 +200,8 @@ behaviour, each with its reason.
 | Order of random draws | The AXI memory model, the random interrupt source and the tests draw from one random sequence. Where two of them draw at the same clock edge the simulator sets their order, so an edit of the testbench can change the stimulus of the random tests. Both Verilator builds order them alike, which `make coverage` checks by the port digests of every top-level run. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
 | Unit synthesis margin before layout | Each unit is synthesized before its layout, and a unit that misses the clock by the synthesis layout estimate is stopped there. The state checkpoint passes this step by 2 ps and the replay log by 1 ps (`make pnr-unit-state_ckpt`, `make pnr-unit-replay_log`), although both meet the clock after layout by more than 170 ps, so a small change on their worst paths can stop their layout. |
+| Whole-block slack by ideal clocks | `make synth` meets the clock by the layout estimate (+118 ps), but by ideal clocks before repair seven bits of the fault record (`u_recovery.u_regs.fault_pc_q`, `fault_idx_q`) miss it by 20.6 ps from `apb_penable_i`. The path carries the record's clear through nets of up to 188 loads that are not yet buffered. The recovery manager's own layout meets the clock on it with +215.02 ps at WC (`make pnr-unit-recovery`). Not changed in the RTL. |
+| Sync controller bench and a fault in the cycle of a confirm | The sync controller's unit bench models the signature unit, and its model still confirms in the cycle of the controller's own fault report, which the block blocks. The rule is therefore checked by the signature and recovery checkers and the top-level tests, not by that bench. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
 | CI line on two cores | The line has been run on the 8-core machine only. On a 2-core machine make runs two parts at a time, and the CPU time of the parts suggests well over an hour; it has not been measured against the 120-minute limit. |
 | Limits in the unit benches | The unit benches of the sync controller and the store FIFO take the store FIFO depth and high-water mark, the checked-read margin, the limit of three unconfirmed epochs, the stagger depth, the epoch store limit, the checker's close margin, the fault cause codes and the region rule from the design's package. A change of one of these constants therefore moves their expected values with it. The top-level tests hold the specification's figures of their own. |
@@ -276,8 +276,8 @@ that measured it.
 | Frame period, internal timer | 32 cycles | 32 at FRAME_PERIOD = 31 | `make test` (measure_period) |
 | Closest accepted external ticks, four / eight groups | none stated | 13 / 17 cycles | `make test` (measure_period) |
 | Samples on every channel in every cycle | every cycle | every cycle, in every random test | `make test` (random_*) |
-| Synthesis at 1,739 ps, ASAP7 slow corner | no negative slack | 21,876 cells, 5,537 registers, 3,521.5 um2; +29 ps by the layout estimate, +12.5 ps by ideal clocks before repair | `make synth BLOCK=voter` |
-| Layout of the whole voter at the WC and BC corners | every net routed, no DRC violation, no negative slack | 31,334 cells, 4,236.6 um2, 0 unrouted nets, 0 router DRC violations; setup +153.55 ps and hold +28.21 ps (WC), setup +623.87 ps and hold +5.94 ps (BC) | `make pnr BLOCK=voter` |
+| Synthesis at 1,739 ps, ASAP7 slow corner | no negative slack | 22,258 cells, 5,537 registers, 3,525.7 um2; +35 ps by the layout estimate, +13.1 ps by ideal clocks before repair | `make synth BLOCK=voter` |
+| Layout of the whole voter at the WC and BC corners, reset release timed | every net routed, no DRC violation, no negative slack | 31,769 cells, 4,266.2 um2, 0 unrouted nets, 0 router DRC violations; setup +139.37 ps, hold +56.78 ps, recovery +1,018.64 ps and removal +88.19 ps (WC), setup +610.40 ps, hold +8.07 ps, recovery +1,199.78 ps and removal +26.98 ps (BC) | `make pnr BLOCK=voter` |
 | Value unit against release 1.0 | equal | equivalent | `make equiv-rtl BLOCK=voter EQUIV_UNIT=voter_vote_value EQUIV_BASE=64103a0 EQUIV_RESET=rst_ni` |
 | Routed netlist against its RTL | equal | equivalent | `make equiv BLOCK=voter` |
 | Synthesized netlist | one test and a reset check | random_vote passes, every control output known after reset from X | `make gls BLOCK=voter` |
@@ -394,7 +394,7 @@ figure below names the make target that measured it.
 | Settling of an iq and an id reference step, closed loop with the testbench motor | none stated | 8,704 and 4,608 cycles (three axes) | `make test` (iq_step, id_step) |
 | Samples accepted | every cycle | every cycle, in every random test | `make test` (random_*) |
 | Synthesis at 1,739 ps, ASAP7 slow corner | no negative slack | 45,046 cells, 10,303 registers, 7,239.3 um2; +4 ps by the layout estimate, -88.9 ps by ideal clocks before repair | `make synth BLOCK=foc` |
-| Layout of the whole controller at the WC and BC corners | every net routed, no DRC violation, no negative slack | 62,259 cells, 8,553.46 um2, 0 unrouted nets, 0 router DRC violations; setup +82.54 ps and hold +36.71 ps (WC), setup +593.45 ps and hold +6.75 ps (BC) | `make pnr BLOCK=foc` |
+| Layout of the whole controller at the WC and BC corners, reset release timed | every net routed, no DRC violation, no negative slack | 61,890 cells, 8,541.5 um2, 0 unrouted nets, 0 router DRC violations; setup +93.16 ps, hold +51.84 ps, recovery +871.95 ps and removal +92.25 ps (WC), setup +588.96 ps, hold +6.70 ps, recovery +1,134.14 ps and removal +34.53 ps (BC) | `make pnr BLOCK=foc` |
 | Routed netlist against its RTL | equal | equivalent | `make equiv BLOCK=foc` |
 | Synthesized netlist | one test and a reset check | iq_step passes, every control output known after reset from X | `make gls BLOCK=foc` |
 
@@ -415,7 +415,7 @@ are open, each with its reason.
 
 | Item | Status and reason |
 |---|---|
-| Synthesis by ideal clocks | `make synth BLOCK=foc` meets the clock by the layout estimate (+4 ps) and after layout (+82.54 ps WC setup), but misses it by 88.9 ps by ideal clocks before repair. The worst paths are the PI's gain products (17 x 16 bits), the CORDIC iterations, whose direction bit fans out to every add and subtract of the stage, and the CORDIC's gain correction and the modulator's scaling multiply. They are to be split in the RTL. |
+| Synthesis by ideal clocks | `make synth BLOCK=foc` meets the clock by the layout estimate (+4 ps) and after layout (+93.16 ps WC setup), but misses it by 88.9 ps by ideal clocks before repair. The worst paths are the PI's gain products (17 x 16 bits), the CORDIC iterations, whose direction bit fans out to every add and subtract of the stage, and the CORDIC's gain correction and the modulator's scaling multiply. They are to be split in the RTL. |
 | Coverage and proofs | The controller's line and branch coverage, cover points, port digests and SymbiYosys proofs have not been run. |
 | Open mutant rows | M69, M71 and M85 change only a reset value that no output can show (dv/mutants/open.txt). No miter of their units has been written to prove them equivalent. |
 | Axes ready together | At most one sample arrives per cycle, so no two axes become ready in one cycle. The lowest-first choice of the issue and the stale flag of a step whose axis ran again cannot be reached from the ports, so no test exercises them. |

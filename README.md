@@ -202,6 +202,8 @@ behaviour, each with its reason.
 | Unit synthesis margin before layout | Each unit is synthesized before its layout, and a unit that misses the clock by the synthesis layout estimate is stopped there. The state checkpoint passes this step by 2 ps and the replay log by 1 ps (`make pnr-unit-state_ckpt`, `make pnr-unit-replay_log`), although both meet the clock after layout by more than 170 ps, so a small change on their worst paths can stop their layout. |
 | Whole-block slack by ideal clocks | `make synth` meets the clock by the layout estimate (+118 ps), but by ideal clocks before repair seven bits of the fault record (`u_recovery.u_regs.fault_pc_q`, `fault_idx_q`) miss it by 20.6 ps from `apb_penable_i`. The path carries the record's clear through nets of up to 188 loads that are not yet buffered. The recovery manager's own layout meets the clock on it with +215.02 ps at WC (`make pnr-unit-recovery`). Not changed in the RTL. |
 | Sync controller bench and a fault in the cycle of a confirm | The sync controller's unit bench models the signature unit, and its model still confirms in the cycle of the controller's own fault report, which the block blocks. The rule is therefore checked by the signature and recovery checkers and the top-level tests, not by that bench. |
+| Epoch boundaries in the confirm-against-fault sweeps | `events_watchdog_confirm`, `events_devreq_confirm` and `events_recovery_confirm` find the epochs around the fault event from the design's close events, through the close checker, which holds every close to the specification's triggers. The expected fault record, restore point and CONFIRMED_EPOCHS then follow from those boundaries and not from an independent prediction of them. |
+| Ready in reset | Only the voter's register checker asserts `apb_pready_o` low in reset. The checker's ready comes from a flop reset to 0 and the controller's equals `rst_ni`; both are read by the reset tests but not asserted in reset. |
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
 | CI line on two cores | The line has been run on the 8-core machine only. On a 2-core machine make runs two parts at a time, and the CPU time of the parts suggests well over an hour; it has not been measured against the 120-minute limit. |
 | Limits in the unit benches | The unit benches of the sync controller and the store FIFO take the store FIFO depth and high-water mark, the checked-read margin, the limit of three unconfirmed epochs, the stagger depth, the epoch store limit, the checker's close margin, the fault cause codes and the region rule from the design's package. A change of one of these constants therefore moves their expected values with it. The top-level tests hold the specification's figures of their own. |

@@ -43,6 +43,30 @@ parameters in force, the close event, the fault record and the memory path
 status). The unit benches test each unit at its own ports with the design's
 package, limits included.
 
+The following table gives the top-level tests of rules that reach across
+units, with what each one checks.
+
+.. table:: Tests of cross-unit rules (``make test``)
+
+   =============================== ==============================================================
+   Test                            Check
+   =============================== ==============================================================
+   ``events_reset_hold``           Both cores held in their own reset for 12,800 cycles at
+                                   WATCHDOG 4096 raise no fault, rollback or safe state, and a
+                                   program then runs to its end (``_short``: WATCHDOG 64)
+   ``events_watchdog_confirm``     WATCHDOG stepped one cycle at a time across the cycle of a
+                                   confirm: the fault record, the restore point and
+                                   CONFIRMED_EPOCHS name the same epoch at every step
+   ``events_devreq_confirm``       The same for a DEVREQ event, over AXI read latencies 1 to 16
+   ``events_recovery_confirm``     A WATCHDOG event in the cycle of the first confirm after a
+                                   restore gives the outcome of a fault during recovery
+   ``regs_whole_word``             A write with a bit above its fields is refused with PSLVERR
+                                   and changes nothing, for CTRL and every narrower register
+   ``reqpath_direction_*``         A store presented as a load by the primary or the checker is
+                                   found at the sync point and rolled back, and its store never
+                                   reaches AXI
+   =============================== ==============================================================
+
 2 Coverage
 ==========
 

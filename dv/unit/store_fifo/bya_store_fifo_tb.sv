@@ -289,6 +289,7 @@ module bya_store_fifo_tb
   longint                    last_store_commit;
   longint                    min_store_to_load;
   longint                    last_accept_cycle;
+  bit                        store_requested;
   bya_devread_alloc_t        allocs             [$];
   int unsigned               alloc_count;
   int unsigned               replay_requests;
@@ -336,6 +337,7 @@ module bya_store_fifo_tb
       pri_idx <= '0;
       commit  <= '0;
       ref_device_busy = 0;
+      store_requested = 0;
       // Reads open at a reset are abandoned
       r_handshakes    = ar_handshakes;
     end else begin
@@ -423,6 +425,7 @@ module bya_store_fifo_tb
           !ctl_flush) begin
         data_outstanding++;
         last_accept_cycle = cycle;
+        store_requested   = data_req.write;
         if (!data_req.write && cycle - last_store_commit < min_store_to_load) begin
           min_store_to_load = cycle - last_store_commit;
         end
@@ -442,11 +445,13 @@ module bya_store_fifo_tb
         data_outstanding = 0;
         fetch_expected.delete();
         flush_count++;
+        store_requested = 0;
         pri_idx <= confirmed_idx;
       end else if (commit.valid && commit.last) begin
         open_epoch.instructions++;
         pri_idx <= pri_idx + 1;
-        if (commit.mem_valid && commit.mem_write) begin
+        // Pushed only after a write request
+        if (commit.mem_valid && commit.mem_write && store_requested) begin
           write_t write;
           write = '{
               addr: {commit.mem_addr[31:2], 2'b00},
@@ -458,6 +463,7 @@ module bya_store_fifo_tb
           ref_count++;
           last_store_commit = cycle;
         end
+        store_requested = 0;
       end
       if (bvalid && bready) ref_count--;
 
@@ -1278,6 +1284,102 @@ module bya_store_fifo_tb
     drain_and_check();
   endtask
 
+  // --------------------------------------------------------------------------
+  // Request direction upsets
+  // --------------------------------------------------------------------------
+  logic [31:0] upset_addrs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready) begin
+      foreach (upset_addrs[i]) begin
+        if (awaddr[31:2] == upset_addrs[i][31:2]) begin
+          fail($sformatf("AXI write to %h of an instruction committed against its request",
+                         awaddr));
+        end
+      end
+    end
+  end
+
+  // Data request of one direction, committed as the other
+  task automatic core_direction_upset(bit request_write, logic [31:0] addr, logic [31:0] data,
+                                      logic [3:0] strb);
+    bit           ok;
+    bya_core_in_t rsp;
+    int unsigned  generation;
+    generation = flush_count;
+    upset_addrs.push_back(addr);
+    core_request(request_write, 2'd2, addr, ok, rsp);
+    if (!ok) begin
+      fail($sformatf("request to %h never answered", addr));
+      return;
+    end
+    if (rsp.data_rsp_err) fail($sformatf("request to %h answered with an error", addr));
+    core_commit(beat_of(1'b1, !request_write, 2'd2, addr, data, strb), generation, ok);
+  endtask
+
+  // A write request committed as a load and a read request committed as a
+  // store push nothing, even once their epochs are confirmed. Real stores
+  // around them leave once each, in commit order, and every slot is free
+  // afterwards.
+  task automatic test_direction_upset();
+    logic [31:0] load_addr;
+    logic [31:0] store_addr;
+    int unsigned stores;
+    load_addr  = DATA_BASE + 32'h700;
+    store_addr = DATA_BASE + 32'h704;
+    stores     = 0;
+
+    // Write request, load commit
+    core_store(DATA_BASE + 32'h500, 32'h1111_0001, 4'hF);
+    core_direction_upset(1'b1, load_addr, 32'hA5A5_0001, 4'b0);
+    core_store(DATA_BASE + 32'h504, 32'h1111_0002, 4'b0011);
+    core_load(load_addr, 2'd2);
+    stores += 2;
+    confirm_all();
+    ticks(20);
+    if (u_axi.writes_applied != stores) begin
+      fail($sformatf("%0d AXI writes after the first confirm, expected %0d",
+                     u_axi.writes_applied, stores));
+    end
+
+    // Read request, store commit
+    core_store(DATA_BASE + 32'h508, 32'h2222_0001, 4'b1100);
+    core_direction_upset(1'b0, store_addr, 32'h5A5A_0002, 4'hF);
+    core_store(DATA_BASE + 32'h50C, 32'h2222_0002, 4'hF);
+    core_load(store_addr, 2'd2);
+    stores += 2;
+    confirm_all();
+    ticks(20);
+    if (u_axi.writes_applied != stores) begin
+      fail($sformatf("%0d AXI writes after the second confirm, expected %0d",
+                     u_axi.writes_applied, stores));
+    end
+
+    // Every slot free again
+    for (int i = 0; i < 200 && status.count != 0; i++) tick();
+    saw_store_wait = 0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      core_store(DATA_BASE + 32'h3000 + 4 * i, 32'h3000_0000 + i, 4'hF);
+    end
+    stores += DEPTH;
+    ticks(3);
+    if (saw_store_wait) fail("store_wait asserted while filling an empty FIFO");
+    if (status.count != ($bits(status.count))'(DEPTH)) begin
+      fail($sformatf("%0d entries after %0d stores", status.count, DEPTH));
+    end
+    drain_and_check();
+
+    if (u_axi.writes_applied != stores) begin
+      fail($sformatf("%0d AXI writes, expected %0d", u_axi.writes_applied, stores));
+    end
+    foreach (upset_addrs[i]) begin
+      if (u_axi.peek(upset_addrs[i]) != init_word(upset_addrs[i][31:2])) begin
+        fail($sformatf("memory %h changed by an instruction committed against its request",
+                       upset_addrs[i]));
+      end
+    end
+  endtask
+
 
   // --------------------------------------------------------------------------
   // Speculative and checked reads, apply hold, replay miss
@@ -1948,6 +2050,7 @@ module bya_store_fifo_tb
       "devload_log_full":   test_devload_log_full();
       "replay_load":        test_replay_load();
       "orphan_devload":     test_orphan_devload();
+      "direction_upset":    test_direction_upset();
       "safe_state":         test_safe_state();
       "spec_read":          test_spec_read();
       "spec_at_once":       test_spec_at_once();

@@ -83,7 +83,7 @@ of lines or of branches. Every excluded line is listed in
 matches a coverage point fails the target.
 
 The figures of the last run are given in the following table. That run
-merged all 318 top-level tests, which passed, and the 75 unit tests of the
+merged all 336 top-level tests, which passed, and the 76 unit tests of the
 sync controller and the store FIFO. The package files hold no counted line
 of their own.
 
@@ -109,9 +109,9 @@ of their own.
    bya_store_fifo_entries.sv       80/80        100/100      0
    bya_store_fifo_fwd.sv           17/17        19/19        0
    bya_store_fifo_read.sv          58/58        81/81        0
-   bya_sync_ctrl.sv                184/184      222/222      0
+   bya_sync_ctrl.sv                186/186      225/225      0
    macro/fakeram_256x128.sv        6/6          4/4          0
-   Total                           1387/1389    964/965      55
+   Total                           1389/1391    967/968      55
    Total, per cent                 99.9 %       99.9 %
    =============================== ============ ============ ========
 
@@ -192,7 +192,7 @@ accepts a log high-water close while the largest count it allows has reached
 where the smallest count reaches 192. In ``log_spec_fill_d8`` and
 ``log_spec_fill_d32`` every high-water close came in the cycle the smallest
 count reached 192 (``make test``). The last run
-of ``make coverage`` hit 96 of the 99 points over 318 passing top-level
+of ``make coverage`` hit 96 of the 99 points over 336 passing top-level
 runs, with the three above waived.
 
 2.3 Failing tests
@@ -244,7 +244,7 @@ repeats the comparison on the logs of the last runs. The plusarg
 ``+DIGEST_TRACE`` prints every hashed record, so that two logs can be
 compared record by record.
 
-In the last run of ``make coverage`` the lines of all 318 top-level runs
+In the last run of ``make coverage`` the lines of all 336 top-level runs
 matched those of the test build.
 
 The memory model, the random interrupt source and the tests' own draws
@@ -405,6 +405,13 @@ counterexample from reset is recorded as ``not-equivalent``, and a time-out,
 an induction that does not close or a broken invariant as ``undecided``.
 Both fail ``make mutants``.
 
+M14 makes every primary commit beat a store commit. Under the lockstep
+port's rules a reserved slot is followed by its own store's beat, so the
+mutant differs only when a core presents a request with the wrong
+direction. The store FIFO bench's ``direction_upset`` test presents a write
+request that commits as a load, confirms the epoch and finds the extra
+write on AXI, which kills the row.
+
 The harness of the sync controller drives the rollback control from the
 recovery sequencer with free inputs, ties the primary's halt to the
 controller's registered halt as the stagger line does, and assumes that a
@@ -503,9 +510,9 @@ mutants lint elab`` on a clean clone, for all three blocks. Make runs the
 parts of the goals side by side (each Verilator build, test list, proof and
 mutant row is a job of its own) and prints each part's output whole when it
 ends. The line was last run on this 8-core machine on 2026-12-21 with the
-three blocks and passed in 2,426 s (about 40 minutes) with 1,369 tests
-passed and none failed: 318 top-level, 37 and 38 unit and 21 core-model
-smoke tests of the checker, 60 voter tests at each of two sizes, 66
+three blocks and passed in 1,330 s (about 22 minutes) with 1,411 tests
+passed and none failed: 336 top-level, 37 and 39 unit and 21 core-model
+smoke tests of the checker, 61 voter tests at each of two sizes, 66
 controller tests at each of two sizes and 10 runs of the controller's unit
 benches and model self-test, on each simulator, and the coverage runs of the
 checker and the voter. Its ``make formal`` passed 17 of 17 tasks, and its

@@ -174,8 +174,8 @@ minutes. The GROUPS = 8 build is not measured, since a second coverage
 build would double the build time in CI.
 
 The figures of the last run (``make coverage`` in the CI line of
-2026-12-21, with the value unit's stage 2 reduced to selection) are given in
-the following table. That run merged the 60 passing runs of the lists. The
+2026-12-21, with apb_pready_o low in reset) are given in the following
+table. That run merged the 61 passing runs of the lists. The
 package and the top level hold no counted line of their own.
 
 .. table:: Voter line and branch coverage (make coverage-voter)
@@ -254,7 +254,7 @@ the same GROUPS, and fails on a difference or a missing log or line.
 cover list in its lists. ``make coverage-voter-digests`` repeats the
 comparison on the logs of the last runs.
 
-In the run of section 2.1 the digests of all 60 runs matched those of the
+In the run of section 2.1 the digests of all 61 runs matched those of the
 test build.
 
 3 Mutants

@@ -107,8 +107,8 @@ make -k -j "$(nproc)" --output-sync=target formal test coverage mutants lint ela
 The goals are split into parts (a Verilator build, a test list, a proof, a
 mutant row) that make runs side by side on every core, and each part's
 output is printed whole when it ends. The CI line (`bash .ci/run` on a clean
-clone) with all three blocks last passed on 2026-12-21 in 2,426 s (about 40
-minutes) on the 8-core machine, with 1,369 tests passed and none failed.
+clone) with all three blocks last passed on 2026-12-21 in 1,330 s (about 22
+minutes) on the 8-core machine, with 1,411 tests passed and none failed.
 
 The tools behind each step and their versions are listed in the tools/
 folder (Tools of the flow, sections 1 and 2). The layout is made unit by
@@ -174,10 +174,10 @@ Verification figures (details in Biya-DCLS Verification Results):
 
 | Check | Result | Make target |
 |---|---|---|
-| Test lists, Verilator and simulator | 318 top-level, 75 unit and 21 core-model smoke tests, all passing on both | `make test` |
-| Line and branch coverage of the checker's RTL | 99.9 % lines (1387/1389), 99.9 % branches (964/965), 55 points waived with reasons, against 90 % | `make coverage` |
-| Cover points of the test plan | 96 of 99 hit over 318 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
-| Port digests, coverage build against test build | 318 of 318 top-level runs identical | `make coverage` |
+| Test lists, Verilator and simulator | 336 top-level, 76 unit and 21 core-model smoke tests, all passing on both | `make test` |
+| Line and branch coverage of the checker's RTL | 99.9 % lines (1389/1391), 99.9 % branches (967/968), 55 points waived with reasons, against 90 % | `make coverage` |
+| Cover points of the test plan | 96 of 99 hit over 336 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
+| Port digests, coverage build against test build | 336 of 336 top-level runs identical | `make coverage` |
 | Stagger line exact delay, D = 1, 2, 3 | proved (unbounded) | `make formal` |
 | Store FIFO write order, no unconfirmed store on AXI, none lost or duplicated | proved (unbounded, 2-induction) | `make formal` |
 | Store FIFO forwarding equals in-order memory | proved (unbounded, 2-induction) | `make formal` |
@@ -288,10 +288,10 @@ Verification figures:
 
 | Check | Result | Make target |
 |---|---|---|
-| Voter test lists at 4 and 8 groups, Verilator and simulator | 60 tests at each size, all passing on both, and the C register header checked against the testbench's own register map | `make test` (`make test-voter-header` for the header) |
+| Voter test lists at 4 and 8 groups, Verilator and simulator | 61 tests at each size, all passing on both, and the C register header checked against the testbench's own register map | `make test` (`make test-voter-header` for the header) |
 | Longest frame period, one frame of 2^24 cycles | passes at 4 and 8 groups on Verilator and on the simulator, 14 min 22 s at JOBS=3 | `make test-voter-long` |
-| Line and branch coverage of the voter's RTL | 100 % lines (768/768), 100 % branches (228/228), 1 point waived with its reason, against 90 %; port digests of all 60 runs equal to the test build's | `make coverage` |
-| Cover points of the voter's test plan | 39 of 39 hit over 60 passing runs, none waived | `make coverage` |
+| Line and branch coverage of the voter's RTL | 100 % lines (768/768), 100 % branches (228/228), 1 point waived with its reason, against 90 %; port digests of all 61 runs equal to the test build's | `make coverage` |
+| Cover points of the voter's test plan | 39 of 39 hit over 61 passing runs, none waived | `make coverage` |
 | Frame done exactly GROUPS + 8 cycles after each accepted tick, every other tick an overrun | proved (unbounded, 12- and 14-induction at one and two groups) | `make formal` |
 | Results change only at frame done, all groups together | proved (unbounded, PDR, two groups) | `make formal` |
 | Vote equals a sorted reference, deviations exact | proved (unbounded, 6-induction, 6-bit and 24-bit samples) | `make formal` |

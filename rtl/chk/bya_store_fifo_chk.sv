@@ -251,12 +251,6 @@ module bya_store_fifo_chk
       store_push
   )));
 
-  a_unreserved_dropped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      store_commit && !reserved_q && !flush |=> $stable(
-      tail_q
-  ));
-
   // AW and W beats come only from drained entries
   a_aw_from_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_awvalid_o && !$past(

@@ -135,8 +135,9 @@ module bya_recovery_regs
   // ==========================================================================
   // APB phases
   // ==========================================================================
-  // The access check is registered in the setup phase, where address and write data are
-  // already stable. Read data is driven in the access phase from the registers as they are.
+  // The access check and the write and read selects are registered in the setup phase, where
+  // address and write data are already stable. Read data is driven in the access phase from the
+  // registers as they are.
   logic                          pready_q;
   logic                          access;
   logic                          capture;
@@ -277,34 +278,88 @@ module bya_recovery_regs
   // Partial writes are refused as a whole
   assign err_d = apb_pwrite_i ? !write_ok || apb_pstrb_i != '1 : !read_hit;
 
+  // ==========================================================================
+  // Write and read selects
+  // ==========================================================================
+  // Each register's write, each CTRL action and the CYCLES_LO read latch are decoded from
+  // address, direction, write data and the access check in the setup phase, into flops. The
+  // access phase adds one gate of the access to each select, so the enables and clears of the
+  // wide registers carry no address or data decode.
+  typedef struct packed {
+    logic apply;
+    logic clr_fault;
+    logic clr_counters;
+    logic clr_werr;
+    logic delay;
+    logic interval;
+    logic dev_base;
+    logic dev_mask;
+    logic act_base;
+    logic act_mask;
+    logic retry_budget;
+    logic retry_window;
+    logic watchdog;
+    logic ecc_inject;
+    logic spec_base;
+    logic spec_mask;
+    logic read_cycles_lo;
+  } sel_t;
+
+  logic write_d;
+  sel_t sel_d;
+  sel_t sel_q;
+  sel_t sel;
+
+  assign write_d = apb_pwrite_i & ~err_d;
+
+  always_comb begin
+    sel_d                = '0;
+    sel_d.apply          = write_d && apb_paddr_i == REG_CTRL && wdata[CTRL_APPLY];
+    sel_d.clr_fault      = write_d && apb_paddr_i == REG_CTRL && wdata[CTRL_CLR_FAULT];
+    sel_d.clr_counters   = write_d && apb_paddr_i == REG_CTRL && wdata[CTRL_CLR_COUNTERS];
+    sel_d.clr_werr       = write_d && apb_paddr_i == REG_CTRL && wdata[CTRL_CLR_WERR];
+    sel_d.delay          = write_d && apb_paddr_i == REG_DELAY;
+    sel_d.interval       = write_d && apb_paddr_i == REG_INTERVAL;
+    sel_d.dev_base       = write_d && apb_paddr_i == REG_DEV_BASE;
+    sel_d.dev_mask       = write_d && apb_paddr_i == REG_DEV_MASK;
+    sel_d.act_base       = write_d && apb_paddr_i == REG_ACT_BASE;
+    sel_d.act_mask       = write_d && apb_paddr_i == REG_ACT_MASK;
+    sel_d.retry_budget   = write_d && apb_paddr_i == REG_RETRY_BUDGET;
+    sel_d.retry_window   = write_d && apb_paddr_i == REG_RETRY_WINDOW;
+    sel_d.watchdog       = write_d && apb_paddr_i == REG_WATCHDOG;
+    sel_d.ecc_inject     = write_d && apb_paddr_i == REG_ECC_INJECT;
+    sel_d.spec_base      = write_d && apb_paddr_i == REG_SPEC_BASE;
+    sel_d.spec_mask      = write_d && apb_paddr_i == REG_SPEC_MASK;
+    sel_d.read_cycles_lo = !apb_pwrite_i && apb_paddr_i == REG_CYCLES_LO;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q <= 1'b0;
       err_q    <= 1'b0;
+      sel_q    <= '0;
     end else begin
       pready_q <= 1'b1;
       if (capture) begin
         err_q <= err_d;
+        sel_q <= sel_d;
       end
     end
   end
 
-  assign apb_pready_o  = pready_q;
-  assign apb_prdata_o  = access && !apb_pwrite_i ? rdata_d : '0;
+  assign apb_pready_o = pready_q;
+  assign apb_prdata_o = access && !apb_pwrite_i ? rdata_d : '0;
   assign apb_pslverr_o = access & err_q;
 
-  // ==========================================================================
-  // Write strobes
-  // ==========================================================================
-  logic write;
+  assign sel = access ? sel_q : '0;
+
   logic clr_fault;
   logic clr_counters;
   logic clr_werr;
 
-  assign write        = access & apb_pwrite_i & ~err_q;
-  assign clr_fault    = write && apb_paddr_i == REG_CTRL && wdata[CTRL_CLR_FAULT];
-  assign clr_counters = write && apb_paddr_i == REG_CTRL && wdata[CTRL_CLR_COUNTERS];
-  assign clr_werr     = write && apb_paddr_i == REG_CTRL && wdata[CTRL_CLR_WERR];
+  assign clr_fault    = sel.clr_fault;
+  assign clr_counters = sel.clr_counters;
+  assign clr_werr     = sel.clr_werr;
 
   // ==========================================================================
   // Parameters, apply and ECC injection
@@ -316,34 +371,49 @@ module bya_recovery_regs
       apply_req_q <= 1'b0;
       inject_q    <= '0;
     end else begin
-      if (write) begin
-        case (apb_paddr_i)
-          REG_DELAY:        shadow_q.delay <= wdata[DELAY_W-1:0];
-          REG_INTERVAL:     shadow_q.interval <= wdata[ICOUNT_W-1:0];
-          REG_DEV_BASE:     shadow_q.dev_base <= wdata;
-          REG_DEV_MASK:     shadow_q.dev_mask <= wdata;
-          REG_ACT_BASE:     shadow_q.act_base <= wdata;
-          REG_ACT_MASK:     shadow_q.act_mask <= wdata;
-          REG_RETRY_BUDGET: shadow_q.retry_budget <= wdata[RETRY_W-1:0];
-          REG_RETRY_WINDOW: shadow_q.retry_window <= wdata;
-          REG_WATCHDOG:     shadow_q.watchdog <= wdata[WDOG_W-1:0];
-          REG_SPEC_BASE: begin
-            shadow_q.spec_base <= {wdata[ADDR_W-1:2], 2'b00};
-            shadow_q.spec_en   <= wdata[0];
-          end
-          REG_SPEC_MASK:    shadow_q.spec_mask <= wdata;
-          default:          ;
-        endcase
+      if (sel.delay) begin
+        shadow_q.delay <= wdata[DELAY_W-1:0];
+      end
+      if (sel.interval) begin
+        shadow_q.interval <= wdata[ICOUNT_W-1:0];
+      end
+      if (sel.dev_base) begin
+        shadow_q.dev_base <= wdata;
+      end
+      if (sel.dev_mask) begin
+        shadow_q.dev_mask <= wdata;
+      end
+      if (sel.act_base) begin
+        shadow_q.act_base <= wdata;
+      end
+      if (sel.act_mask) begin
+        shadow_q.act_mask <= wdata;
+      end
+      if (sel.retry_budget) begin
+        shadow_q.retry_budget <= wdata[RETRY_W-1:0];
+      end
+      if (sel.retry_window) begin
+        shadow_q.retry_window <= wdata;
+      end
+      if (sel.watchdog) begin
+        shadow_q.watchdog <= wdata[WDOG_W-1:0];
+      end
+      if (sel.spec_base) begin
+        shadow_q.spec_base <= {wdata[ADDR_W-1:2], 2'b00};
+        shadow_q.spec_en   <= wdata[0];
+      end
+      if (sel.spec_mask) begin
+        shadow_q.spec_mask <= wdata;
       end
 
       if (sync_rcv_apply_load_d_i) begin
         active_q    <= shadow_q;
         apply_req_q <= 1'b0;
-      end else if (write && apb_paddr_i == REG_CTRL && wdata[CTRL_APPLY]) begin
+      end else if (sel.apply) begin
         apply_req_q <= 1'b1;
       end
 
-      if (write && apb_paddr_i == REG_ECC_INJECT) begin
+      if (sel.ecc_inject) begin
         inject_q <= '{
             armed: wdata[31],
             double_bit: wdata[24],
@@ -425,7 +495,7 @@ module bya_recovery_regs
       ecc_corrected_q <= '0;
     end else begin
       cycles_q <= cycles_q + 1'b1;
-      if (access && !apb_pwrite_i && apb_paddr_i == REG_CYCLES_LO) begin
+      if (sel.read_cycles_lo) begin
         cycles_hi_q <= cycles_q[CYCLE_W-1:DATA_W];
       end
       if (sync_rcv_stall_q_i) begin

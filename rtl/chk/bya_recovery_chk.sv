@@ -39,13 +39,13 @@ module bya_recovery_chk
     input logic                              over_budget,
     input logic                              in_recovery,
     input logic                              overdue,
-    input logic                              inject_write,
-    input logic                              clr_counters,
     input logic             [    DATA_W-1:0] replay_diffs_q,
     input logic                              replay_diff_seen_q
 );
 
   localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_INJECT = 12'h034;
+  localparam int unsigned CTRL_CLR_COUNTERS = 2;
   localparam int unsigned CTRL_W = 4;
 
   logic          past_valid_q;
@@ -53,7 +53,16 @@ module bya_recovery_chk
   logic          fault_any;
   bya_rollback_t ctl;
 
+  // Writes that complete without error, taken from the ports alone, so that the design's own
+  // decode of its selects in the setup phase is checked against them
+  logic          write_done;
+  logic          inject_write;
+  logic          clr_counters;
+
   assign access = apb_psel_i & apb_penable_i & apb_pready_o;
+  assign write_done = access & apb_pwrite_i & ~apb_pslverr_o;
+  assign inject_write = write_done && apb_paddr_i == REG_ECC_INJECT;
+  assign clr_counters = write_done && apb_paddr_i == REG_CTRL && apb_pwdata_i[CTRL_CLR_COUNTERS];
   assign fault_any = sig_rcv_fault_q_i.valid | sync_rcv_fault_q_i.valid | mem_rcv_fault_q_i.valid;
   assign ctl = rcv_all_ctl_q_o;
 
@@ -103,6 +112,9 @@ module bya_recovery_chk
     access && apb_pwrite_i && apb_pslverr_o |=> $stable(
       shadow_q
   ));
+
+  a_shadow_only_on_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_done |=> $stable(shadow_q));
 
   a_shadow_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_ok(shadow_q));
@@ -262,8 +274,6 @@ bind bya_recovery bya_recovery_chk u_recovery_chk (
     .over_budget              (u_seq.over_budget),
     .in_recovery              (u_seq.in_recovery),
     .overdue                  (u_seq.overdue),
-    .inject_write             (u_regs.write && apb_paddr_i == 12'h034),
-    .clr_counters             (u_regs.clr_counters),
     .replay_diffs_q           (u_regs.replay_diffs_q),
     .replay_diff_seen_q       (u_regs.replay_diff_seen_q)
 );

@@ -159,10 +159,10 @@ Sign-off figures (details in Biya-DCLS Synthesis and Layout, section 4):
 
 | Check | Result | Make target |
 |---|---|---|
-| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 112,051 cells, 26,397 registers, 18,406.6 um2; worst slack +118 ps by the layout estimate, -20.6 ps by ideal clocks before repair (known issues) | `make synth` |
-| Forwarding lookup, stage 1 / stage 2, ideal clocks | +361.1 ps / +1,235.8 ps | `make synth` |
-| Replay log full flag, ideal clocks | +152.2 ps | `make synth` |
-| Layout of the seven units at the WC and BC corners, reset release timed | every net routed, 0 router DRC violations, worst setup +175.41 ps (WC, replay log), worst hold +7.24 ps (BC, state checkpoint), worst recovery +817.63 ps (WC, signature unit), worst removal +21.42 ps (BC, stagger line) | `make pnr` (run unit by unit as `make pnr-unit-<unit>`) |
+| Whole-block synthesis at 1,739 ps, ASAP7 slow corner | 111,981 cells, 26,414 registers, 18,387.7 um2; worst slack +80 ps by the layout estimate, +99.8 ps by ideal clocks before repair, no negative slack | `make synth` |
+| Forwarding lookup, stage 1 / stage 2, ideal clocks | +315.0 ps / +1,223.1 ps | `make synth` |
+| Replay log full flag, ideal clocks | +186.6 ps | `make synth` |
+| Layout of the seven units at the WC and BC corners, reset release timed | every net routed, 0 router DRC violations, worst setup +175.41 ps (WC, replay log), worst hold +7.24 ps (BC, state checkpoint), worst recovery +817.63 ps (WC, signature unit), worst removal +20.19 ps (BC, recovery manager) | `make pnr` (run unit by unit as `make pnr-unit-<unit>`) |
 | Routed netlists against their RTL | all seven equivalent | `make equiv` |
 | Synthesized netlist of the whole block | rb_devread_late passes, and every control output is known after reset from X | `make gls` |
 
@@ -200,7 +200,6 @@ behaviour, each with its reason.
 | Order of random draws | The AXI memory model, the random interrupt source and the tests draw from one random sequence. Where two of them draw at the same clock edge the simulator sets their order, so an edit of the testbench can change the stimulus of the random tests. Both Verilator builds order them alike, which `make coverage` checks by the port digests of every top-level run. |
 | Layout of paths between units | The layout is made unit by unit, so a path between units is timed against the port budgets in layout and in full only by `make synth`. |
 | Unit synthesis margin before layout | Each unit is synthesized before its layout, and a unit that misses the clock by the synthesis layout estimate is stopped there. The state checkpoint passes this step by 2 ps and the replay log by 1 ps (`make pnr-unit-state_ckpt`, `make pnr-unit-replay_log`), although both meet the clock after layout by more than 170 ps, so a small change on their worst paths can stop their layout. |
-| Whole-block slack by ideal clocks | `make synth` meets the clock by the layout estimate (+118 ps), but by ideal clocks before repair seven bits of the fault record (`u_recovery.u_regs.fault_pc_q`, `fault_idx_q`) miss it by 20.6 ps from `apb_penable_i`. The path carries the record's clear through nets of up to 188 loads that are not yet buffered. The recovery manager's own layout meets the clock on it with +215.02 ps at WC (`make pnr-unit-recovery`). Not changed in the RTL. |
 | Sync controller bench and a fault in the cycle of a confirm | The sync controller's unit bench models the signature unit, and its model still confirms in the cycle of the controller's own fault report, which the block blocks. The rule is therefore checked by the signature and recovery checkers and the top-level tests, not by that bench. |
 | Epoch boundaries in the confirm-against-fault sweeps | `events_watchdog_confirm`, `events_devreq_confirm` and `events_recovery_confirm` find the epochs around the fault event from the design's close events, through the close checker, which holds every close to the specification's triggers. The expected fault record, restore point and CONFIRMED_EPOCHS then follow from those boundaries and not from an independent prediction of them. |
 | Ready in reset | Only the voter's register checker asserts `apb_pready_o` low in reset. The checker's ready comes from a flop reset to 0 and the controller's equals `rst_ni`; both are read by the reset tests but not asserted in reset. |

@@ -135,9 +135,8 @@ module bya_recovery_regs
   // ==========================================================================
   // APB phases
   // ==========================================================================
-  // The access check and the write and read selects are registered in the setup phase, where
-  // address and write data are already stable. Read data is driven in the access phase from the
-  // registers as they are.
+  // The access check is registered in the setup phase, where address and write data are
+  // already stable. Read data is driven in the access phase from the registers as they are.
   logic                          pready_q;
   logic                          access;
   logic                          capture;
@@ -281,10 +280,8 @@ module bya_recovery_regs
   // ==========================================================================
   // Write and read selects
   // ==========================================================================
-  // Each register's write, each CTRL action and the CYCLES_LO read latch are decoded from
-  // address, direction, write data and the access check in the setup phase, into flops. The
-  // access phase adds one gate of the access to each select, so the enables and clears of the
-  // wide registers carry no address or data decode.
+  // Decoded in the setup phase with the access check, so that the access phase adds a single
+  // gate in front of the enables and clears of the wide registers.
   typedef struct packed {
     logic apply;
     logic clr_fault;
@@ -352,14 +349,6 @@ module bya_recovery_regs
   assign apb_pslverr_o = access & err_q;
 
   assign sel = access ? sel_q : '0;
-
-  logic clr_fault;
-  logic clr_counters;
-  logic clr_werr;
-
-  assign clr_fault    = sel.clr_fault;
-  assign clr_counters = sel.clr_counters;
-  assign clr_werr     = sel.clr_werr;
 
   // ==========================================================================
   // Parameters, apply and ECC injection
@@ -440,7 +429,7 @@ module bya_recovery_regs
       fault_pri_sig_q <= '0;
       fault_chk_sig_q <= '0;
       fault_cycle_q   <= '0;
-    end else if (seq_regs_fault_d_i.valid && (!fault_valid_q || clr_fault)) begin
+    end else if (seq_regs_fault_d_i.valid && (!fault_valid_q || sel.clr_fault)) begin
       fault_valid_q   <= 1'b1;
       fault_cause_q   <= seq_regs_fault_d_i.cause;
       fault_epoch_q   <= sync_rcv_oldest_q_i.epoch;
@@ -449,7 +438,7 @@ module bya_recovery_regs
       fault_pri_sig_q <= seq_regs_fault_d_i.pri_sig;
       fault_chk_sig_q <= seq_regs_fault_d_i.chk_sig;
       fault_cycle_q   <= cycles_q;
-    end else if (clr_fault) begin
+    end else if (sel.clr_fault) begin
       fault_valid_q   <= 1'b0;
       fault_cause_q   <= CAUSE_NONE;
       fault_epoch_q   <= '0;
@@ -465,10 +454,10 @@ module bya_recovery_regs
     if (!rst_ni) begin
       werr_valid_q <= 1'b0;
       werr_addr_q  <= '0;
-    end else if (mem_rcv_werr_q_i && (!werr_valid_q || clr_werr)) begin
+    end else if (mem_rcv_werr_q_i && (!werr_valid_q || sel.clr_werr)) begin
       werr_valid_q <= 1'b1;
       werr_addr_q  <= mem_rcv_werr_addr_q_i;
-    end else if (clr_werr) begin
+    end else if (sel.clr_werr) begin
       werr_valid_q <= 1'b0;
       werr_addr_q  <= '0;
     end
@@ -486,7 +475,7 @@ module bya_recovery_regs
       confirmed_q     <= '0;
       rollbacks_q     <= '0;
       ecc_corrected_q <= '0;
-    end else if (clr_counters) begin
+    end else if (sel.clr_counters) begin
       cycles_q        <= '0;
       cycles_hi_q     <= '0;
       stall_cycles_q  <= '0;
@@ -518,7 +507,7 @@ module bya_recovery_regs
     if (!rst_ni) begin
       replay_diffs_q     <= '0;
       replay_diff_seen_q <= 1'b0;
-    end else if (clr_counters) begin
+    end else if (sel.clr_counters) begin
       replay_diffs_q     <= DATA_W'(log_rcv_diff_q_i);
       replay_diff_seen_q <= log_rcv_diff_q_i;
     end else if (log_rcv_diff_q_i) begin

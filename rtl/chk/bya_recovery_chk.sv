@@ -16,6 +16,7 @@ module bya_recovery_chk
     input logic                              apb_pwrite_i,
     input logic             [APB_ADDR_W-1:0] apb_paddr_i,
     input logic             [    DATA_W-1:0] apb_pwdata_i,
+    input logic             [    STRB_W-1:0] apb_pstrb_i,
     input logic             [    DATA_W-1:0] apb_prdata_o,
     input logic                              apb_pready_o,
     input logic                              apb_pslverr_o,
@@ -89,6 +90,24 @@ module bya_recovery_chk
   // ==========================================================================
   // APB target
   // ==========================================================================
+  // The register is chosen in the setup phase, so a requester that skips the setup phase or
+  // changes the transfer before its access phase is reported here, not as a register fault
+  a_requester_setup_before_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && access |-> $past(
+      apb_psel_i && !(apb_penable_i && apb_pready_o)
+  ));
+
+  a_requester_holds_transfer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && access |-> $stable(
+      apb_pwrite_i
+  ) && $stable(
+      apb_paddr_i
+  ) && $stable(
+      apb_pwdata_i
+  ) && $stable(
+      apb_pstrb_i
+  ));
+
   a_pready_low_in_first_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !past_valid_q |-> !apb_pready_o);
 
@@ -106,12 +125,6 @@ module bya_recovery_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     access && apb_pwrite_i && apb_paddr_i == REG_CTRL && apb_pwdata_i[DATA_W-1:CTRL_W] != '0 |->
       apb_pslverr_o);
-
-  a_error_changes_nothing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    access && apb_pwrite_i && apb_pslverr_o |=> $stable(
-      shadow_q
-  ));
 
   a_shadow_only_on_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !write_done |=> $stable(shadow_q));
@@ -251,6 +264,7 @@ bind bya_recovery bya_recovery_chk u_recovery_chk (
     .apb_pwrite_i             (apb_pwrite_i),
     .apb_paddr_i              (apb_paddr_i),
     .apb_pwdata_i             (apb_pwdata_i),
+    .apb_pstrb_i              (apb_pstrb_i),
     .apb_prdata_o             (apb_prdata_o),
     .apb_pready_o             (apb_pready_o),
     .apb_pslverr_o            (apb_pslverr_o),

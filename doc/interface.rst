@@ -390,7 +390,11 @@ clock edge after reset ends. Reads return the register value in the access phase
 write takes effect only when ``apb_pstrb_i`` is all ones. The access
 completes with ``apb_pslverr_o`` high and changes nothing when the address
 is unmapped, the register is read-only, the value is out of range, or the
-write strobes are not all ones.
+write strobes are not all ones. Transfers can follow one another with no
+idle cycle between them. The target decodes the register and checks the
+value in the setup phase, so the requester must hold ``apb_pwrite_i``,
+``apb_paddr_i``, ``apb_pwdata_i`` and ``apb_pstrb_i`` from the setup phase
+through the access phase, as APB4 requires.
 
 7 Registers
 ===========

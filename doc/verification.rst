@@ -286,6 +286,11 @@ took 11 minutes 13 seconds.
    replay log     replay      Replay once and in order,      Full proof    Proved, 544 s
                               differences recovered
    replay log     reach       Three reachability covers      Cover, 30     Reached, 102 s
+   register file  regs        Shadow writes, CTRL actions,   Full proof    Proved, 75 s
+                              PSLVERR, PREADY, CYCLES_HI
+                              latch and read data against
+                              an APB4 requester
+   register file  reach       Eight reachability covers      Cover, 12     Reached, 78 s
    ============== =========== ============================== ============= ==============
 
 The stagger line proofs are made at a line of four entries by PDR. The store

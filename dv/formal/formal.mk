@@ -17,7 +17,9 @@ FORMAL_TASKS := \
   bya_store_fifo:fwd \
   bya_store_fifo:reach \
   bya_replay_log:replay \
-  bya_replay_log:reach
+  bya_replay_log:reach \
+  bya_recovery_regs:regs \
+  bya_recovery_regs:reach
 
 # The sensor voter's tasks run in the same pool
 include $(FORMAL_DIR)/voter/formal_voter.mk

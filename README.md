@@ -310,6 +310,7 @@ verification, each with its reason.
 | Reach of the proofs | The frame, latch and clear proofs run at one and two groups, with reset only in the first cycle. At four and eight groups and for resets in mid-frame these properties are checked by the property checker in simulation. The vote proofs take the usable flags as free inputs. |
 | Sizes simulated | The tests run at four and eight groups. One group is checked by lint only. |
 | Counter ranges | An age counting up to 65,535 from a sample, and the wrap of FRAME_COUNT and OVERRUN_COUNT, are not reached by a test. A persistence count of 15 cannot be seen, because the channel latches out when it gets there. |
+| Register decode in the access phase | The voter's register file decodes the address and checks the written value in the access phase, so every write strobe and the clears of the fault record, the sticky flags and the interrupt status carry that decode from `apb_penable_i`, onto up to 580 group-configuration bits. The block meets the clock with it (`make synth BLOCK=voter`, no negative slack) and in layout. The lockstep checker's register file decodes in the setup phase instead; the voter's has not been changed. |
 
 ## Current-loop controller
 
@@ -422,3 +423,4 @@ are open, each with its reason.
 | Axes ready together | At most one sample arrives per cycle, so no two axes become ready in one cycle. The lowest-first choice of the issue and the stale flag of a step whose axis ran again cannot be reached from the ports, so no test exercises them. |
 | Sizes simulated | The tests run at three and four axes. One and two axes are checked by lint only. |
 | Settling limit | The step tests accept up to 30 PWM periods to settle. The specification states no settling target. |
+| Register decode in the access phase | The controller's register file decodes the address and checks the written value in the access phase, so every write strobe, the fault clear and the start pulse carry that decode from `apb_penable_i`, through the start pulse onto the 1,152 shadow bits of the axes. These paths are not among the misses of the row on synthesis by ideal clocks. To be moved into the setup phase, as in the lockstep checker's register file. |

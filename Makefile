@@ -13,7 +13,8 @@ TB_F       := dv/tb/bya_tb.f
 TOP_LISTS  := dv/tests/top_tests.list dv/tests/top_tests_devread.list \
               dv/tests/top_tests_regs.list dv/tests/top_tests_campaign.list \
               dv/tests/top_tests_closure.list dv/tests/top_tests_reqpath.list \
-              dv/tests/top_tests_probe.list dv/tests/top_tests_events.list
+              dv/tests/top_tests_probe.list dv/tests/top_tests_events.list \
+              dv/tests/top_tests_apb.list
 TOP_TESTS  := $(BUILD)/top_tests.list
 KNOWN      := dv/tests/known_failures.list
 UNITS      := sync_ctrl store_fifo

@@ -1094,7 +1094,6 @@ module bya_tb;
   bya_tb_env env;
 
   initial begin
-    bit apb_found;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_reset";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
@@ -1115,8 +1114,7 @@ module bya_tb;
     apb_driver = new(apb_bus);
     env = new();
     env.reset_all();
-    env.run_test_apb(test_name, apb_found);
-    if (!apb_found) env.run_test(test_name);
+    env.run_test(test_name);
     finish_test();
   end
 

@@ -1675,6 +1675,7 @@
         if (!found) run_test_reqpath(name, found);
         if (!found) run_test_probe(name, found);
         if (!found) run_test_events(name, found);
+        if (!found) run_test_apb(name, found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase

@@ -464,7 +464,8 @@ STATUS[7]. STATUS[7] is set when a replay ends at a difference (section 8).
 A clear (CLR_FAULT, CLR_COUNTERS, CLR_WERR) removes what a read in the cycle
 of its access phase returns. A fault record, write error or replay difference
 that such a read does not yet show is kept, and the counters from CYCLES_LO
-to ECC_CORRECTED count from zero after that cycle. A read of CYCLES_LO latches
+to ECC_CORRECTED count from zero after that cycle, so a count that a read
+would first show in the cycle after the access phase is lost. A read of CYCLES_LO latches
 CYCLES_HI, so a read of CYCLES_LO followed by CYCLES_HI gives one 64-bit
 value.
 

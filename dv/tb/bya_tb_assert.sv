@@ -163,9 +163,20 @@ module bya_tb_assert
     !chk_core_in_i.fetch_rsp_valid && !chk_core_in_i.data_ready && !chk_core_in_i.data_rsp_valid)
   else fail("a core input bundle offers a transfer while the block is in reset");
 
-  // The first cycle after reset is exempt, because a ready flop rises at the first edge
+  // The first edge after reset is exempt, because a ready flop rises at that edge. A reset
+  // pulse between two edges leaves no low sample of rst_ni, so the edge is counted by a flop.
+  logic edge_after_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_after_reset_q <= 1'b0;
+    end else begin
+      edge_after_reset_q <= 1'b1;
+    end
+  end
+
   a_apb_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> pready_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_after_reset_q |-> pready_i)
   else fail("APB ready low out of reset");
 
   // ==========================================================================

@@ -67,6 +67,40 @@ units, with what each one checks.
                                    reaches AXI
    =============================== ==============================================================
 
+The APB tests drive transfers back to back, with the next setup phase in the
+cycle after an access phase, and check every transfer against a register
+model of their own for PSLVERR, read data and zero wait states. The
+following table gives them.
+
+.. table:: Tests of the APB target (``make test``)
+
+   =============================== ==============================================================
+   Test                            Check
+   =============================== ==============================================================
+   ``apb_b2b_registers``           Every writable register written and read back, back to back
+   ``apb_b2b_refused``             Refused writes (out of range, partial strobes, unmapped,
+                                   read-only, CTRL above bit 3) directly before and after good
+                                   ones change nothing
+   ``apb_random``                  About 600 random transfers, seeds 1 and 2
+   ``apb_ctrl_values_0_7``,        Each of the 16 CTRL values on a run that holds a fault record,
+   ``apb_ctrl_values_8_15``        a write error, a replay difference and non-zero counters,
+                                   between two refused CTRL words, then every record, STATUS and
+                                   counter read back to back
+   ``apb_cycles_latch``            CYCLES_LO then CYCLES_HI with 0 to 30 idle cycles between, and
+                                   CYCLES_HI alone
+   ``apb_meet_*``                  A clear's access phase placed from three cycles before to three
+                                   cycles after the first read that shows a fault, write error,
+                                   replay difference or confirm (section 7.1 of the
+                                   specification)
+   ``apb_reset_first_cycle``       A burst whose setup phase is the first cycle after reset
+   ``apb_reset_in_transfer``       Reset in the setup or access phase of 12 transfers leaves every
+                                   register at its reset value
+   =============================== ==============================================================
+
+The upper half of CYCLES stays zero in every test, because it needs 2^32
+cycles to change, so ``apb_cycles_latch`` finds a latch of the wrong word or
+a read that disturbs the count, but not a latch on the wrong transfer.
+
 2 Coverage
 ==========
 
@@ -265,27 +299,27 @@ a bounded proof with its depth or a cover with its depth. Only a run that
 ends in PASS counts. An error, a failed assertion, an unknown result and a
 time-out (1,200 s a task by default) each fail the target. The results of
 the last run, with two tasks at a time (``FORMAL_JOBS=2``) on a machine
-shared with other builds, are listed in the following table. The whole run
-took 11 minutes 13 seconds.
+shared with other builds, are listed in the following table. The whole run,
+with the voter's tasks, took 6 minutes 20 seconds.
 
 .. table:: Formal tasks (make formal)
 
    ============== =========== ============================== ============= ==============
    Harness        Task        Property group                 Kind          Result
    ============== =========== ============================== ============= ==============
-   stagger line   d1          Primary register, checker      Full proof    Proved, 2 s
+   stagger line   d1          Primary register, checker      Full proof    Proved, 3 s
                               bundle delayed by D, halt
-   stagger line   d2          Same, D = 2                    Full proof    Proved, 27 s
-   stagger line   d3          Same, D = 3                    Full proof    Proved, 53 s
-   store FIFO     order       Store order on AXI, only       Full proof    Proved, 71 s
+   stagger line   d2          Same, D = 2                    Full proof    Proved, 8 s
+   stagger line   d3          Same, D = 3                    Full proof    Proved, 13 s
+   store FIFO     order       Store order on AXI, only       Full proof    Proved, 20 s
                               confirmed stores, each once,
                               drain bound
-   store FIFO     fwd         Forwarded load data equals     Full proof    Proved, 70 s
+   store FIFO     fwd         Forwarded load data equals     Full proof    Proved, 29 s
                               in-order memory
-   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 37 s
-   replay log     replay      Replay once and in order,      Full proof    Proved, 544 s
+   store FIFO     reach       Five reachability covers       Cover, 24     Reached, 16 s
+   replay log     replay      Replay once and in order,      Full proof    Proved, 198 s
                               differences recovered
-   replay log     reach       Three reachability covers      Cover, 30     Reached, 102 s
+   replay log     reach       Three reachability covers      Cover, 30     Reached, 28 s
    register file  regs        Shadow writes, CTRL actions,   Full proof    Proved, 75 s
                               PSLVERR, PREADY, CYCLES_HI
                               latch and read data against
@@ -333,11 +367,38 @@ only. A planted fault on a copy, which lets the log answer before the first
 read's data has arrived, fails a 16-step bounded run at step 9 and leaves
 the induction undecided.
 
-3.3 Simulation twins
+3.3 Register file proof
+-----------------------
+
+The register file of the recovery manager is proved against any requester
+that keeps the APB4 protocol: a setup phase, then one access phase with the
+direction, address, write data and strobes held, then an idle cycle or the
+next setup phase, with the strobes low on reads. Every other input of the
+unit is free. A model in the harness, written from the Biya-DCLS Interface
+Specification (sections 6 and 7.1), checks each shadow register from DELAY
+to SPEC_MASK and ECC_INJECT, the active copies at an apply load, APPLY, the
+three clears and that nothing else clears, the refused CTRL values,
+PSLVERR, PREADY, the CYCLES_HI latch and the read data of every mapped
+register. The proof is 6-induction with bitwuzla, and the cover task shows
+back-to-back transfers, the clears, the CYCLES_LO then CYCLES_HI pair and
+apply loads reachable under the protocol constraints. The harness names the
+unit's shadow, counter, record and apply registers for its invariants.
+
+The proof leaves these cases open: apply pending after an APPLY write in the
+cycle of an apply load, ARMED after an ECC_INJECT write in the cycle that a
+restore reads the word, STATUS bits 0 to 2, 6, 8 and 9 (wired from the
+unit's inputs), the contents of a fault or write-error record when it
+latches, and a reset after the first cycle. Eight faults planted on copies
+were run against it: five failed with a counterexample and two left the
+induction undecided, which fails the target. The eighth, read data driven
+in the setup phase, passed, because APB4 gives read data no meaning outside
+the access phase.
+
+3.4 Simulation twins
 --------------------
 
-Every proven property is also written as concurrent SVA in a property
-checker in ``rtl/chk/``, which is bound in the top-level bench and runs in
+Every proven property of the stagger line, the store FIFO and the replay
+log is also written as concurrent SVA in a property checker in ``rtl/chk/``, which is bound in the top-level bench and runs in
 every test on Verilator and on the simulator. The store FIFO harness places
 that checker itself, so its store-side rows below name one assertion that is
 both proved and simulated. The pairs are given in the following table.

@@ -182,6 +182,7 @@ Verification figures (details in Biya-DCLS Verification Results):
 | Store FIFO write order, no unconfirmed store on AXI, none lost or duplicated | proved (unbounded, 2-induction) | `make formal` |
 | Store FIFO forwarding equals in-order memory | proved (unbounded, 2-induction) | `make formal` |
 | Replay log consumed exactly once, differences recovered | proved (unbounded, 3-induction; device reads, interrupt lines tied to zero) | `make formal` |
+| Register file against any APB4 requester: shadow writes, CTRL actions, PSLVERR, PREADY, CYCLES_HI latch, read data | proved (unbounded, 6-induction) | `make formal` |
 | Mutants (30 deliberate one-line test bugs) | 23 killed, 5 proved equivalent (M01, M06, M10, M11, M23), 2 waived (M19, M25) | `make mutants` |
 | Epoch protocol model | 10,066,543 states, no violation; 19 switched-off rules each give their counterexample | `make model` |
 

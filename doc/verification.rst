@@ -438,9 +438,9 @@ answered to the core.
 4 Mutants
 =========
 
-The mutant table holds 30 deliberate one-line test bugs across the seven
-units of the lockstep checker, half of them in control logic, and 30 of the
-sensor voter, which its own verification results describe. ``make mutants`` applies each row to
+The mutant table holds 38 deliberate one-line test bugs across the seven
+units of the lockstep checker, 30 drawn at random and eight placed by hand
+in the register file's setup-phase selects, and 30 of the sensor voter, which its own verification results describe. ``make mutants`` applies each row to
 a copy of the repository and runs the row's test on the simulator, or the
 whole top-level or unit list for a row without one. It first runs the
 baseline of every bench that the rows need, the benches side by side, and
@@ -505,23 +505,35 @@ logic, which the replay differences replaced, so it left the table for
 M31, a control line of the replay stage, in its place. The changes are
 listed in ``dv/mutants/README.rst``.
 
-The state of the table after the last ``make mutants`` (9 min 38 s with
-``JOBS=2``) is summarized in the following table.
+The state of the checker's rows after the last ``make mutants``, in the CI
+line of section 5, is summarized in the following table.
 
 .. table:: Mutant results (make mutants)
 
    ===================== ===== =========================================================
    Result                Rows  Rows and closure
    ===================== ===== =========================================================
-   Killed                23    M02 to M05, M07 to M09, M12 to M18, M20, M21, M24,
-                                M26 to M31
-   Proved equivalent     5     M01 (structural passes, stagger line), M06 (miter over
+   Killed                29    M02 to M05, M07 to M09, M12 to M18, M20, M21, M24,
+                                M26 to M31, M92 to M94, M97 to M99
+   Proved equivalent     6     M01 (structural passes, stagger line), M06 (miter over
                                 the signature unit with the recovery sequencer), M10
                                 and M11 (miter over the sync controller driven by the
-                                recovery sequencer), M23 (miter over the replay stage)
+                                recovery sequencer), M23 (miter over the replay stage),
+                                M96 (miter over the register file under the APB4
+                                requester rules)
    Waived                2     M19, M25, with their reasons in ``waivers.txt``
-   Open                  0
+   Open                  1     M95, with its reason in ``open.txt``
    ===================== ===== =========================================================
+
+M92 to M99 are placed in the register file's setup-phase selects (Mutants of
+the RTL, section 5). M96 loads the select flops in every cycle, not only in
+the setup phase, so it differs only for a requester that starts an access
+phase without its setup phase or changes the transfer between the two,
+which section 6 of the specification rules out; its miter assumes those
+rules. M95 latches CYCLES_HI on a write to CYCLES_LO instead of a read. No
+test can see it, because the upper half of CYCLES changes only after 2^32
+cycles, and the register file's proof, whose induction does not close with
+the fault planted, is not part of the mutant flow.
 
 M31 is killed by ``replay_diff_middle``. M24, which the first round could not count, is now killed by
 ``rb_irq_external`` through the reference model. M23's waiver was replaced

@@ -86,7 +86,7 @@ current-loop controller of the pitch motors (see
 | `make test`      | Unit and top-level tests and the core models' smoke tests on Verilator (random start state) and on the simulator (from X), the voter's tests at 4 and 8 groups, and the controller's tests at 3 and 4 axes with its unit benches; `SEEDS=N` adds campaign seeds and random seeds of both companion blocks |
 | `make coverage`  | Line and branch coverage of each block's RTL (90 % each), the test plans' cover points, and the port digests of the coverage build against the test build |
 | `make formal`    | SymbiYosys proofs at small sizes, all unbounded, and their cover points |
-| `make mutants`   | The deliberate one-line RTL faults of dv/mutants/mutants.tsv against their tests, 30 rows per block |
+| `make mutants`   | The deliberate one-line RTL faults of dv/mutants/mutants.tsv against their tests, 38 rows for the checker and 30 for each companion block |
 | `make lint-foc`, `make test-foc` (likewise `-voter`) | One block's lint or tests alone |
 | `make model`     | Murphi models of the epoch protocol and the load path (outside CI) |
 | `make synth`     | Synthesis of the whole block at 575 MHz on ASAP7 (outside CI) |
@@ -183,15 +183,15 @@ Verification figures (details in Biya-DCLS Verification Results):
 | Store FIFO forwarding equals in-order memory | proved (unbounded, 2-induction) | `make formal` |
 | Replay log consumed exactly once, differences recovered | proved (unbounded, 3-induction; device reads, interrupt lines tied to zero) | `make formal` |
 | Register file against any APB4 requester: shadow writes, CTRL actions, PSLVERR, PREADY, CYCLES_HI latch, read data | proved (unbounded, 6-induction) | `make formal` |
-| Mutants (30 deliberate one-line test bugs) | 23 killed, 5 proved equivalent (M01, M06, M10, M11, M23), 2 waived (M19, M25) | `make mutants` |
+| Mutants (38 deliberate one-line test bugs) | 29 killed, 6 proved equivalent (M01, M06, M10, M11, M23, M96), 2 waived (M19, M25), 1 open (M95, known issues) | `make mutants` |
 | Epoch protocol model | 10,066,543 states, no violation; 19 switched-off rules each give their counterexample | `make model` |
 
 ## Known issues
 
 This is release 1.0. Every feature of the specification is built, every
-test of the lists passes (`make test`), the mutant table is closed, every
-proof of `make formal` is unbounded, and no data corruption or hang is
-known. The items below are limits of the verification or of the stated
+test of the lists passes (`make test`), the mutant table is closed but for
+one row (M95, below), every proof of `make formal` is unbounded, and no
+data corruption or hang is known. The items below are limits of the verification or of the stated
 behaviour, each with its reason.
 
 | Item | Status and reason |
@@ -207,6 +207,7 @@ behaviour, each with its reason.
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
 | CI line on two cores | The line has been run on the 8-core machine only. On a 2-core machine make runs two parts at a time, and the CPU time of the parts suggests well over an hour; it has not been measured against the 120-minute limit. |
 | Limits in the unit benches | The unit benches of the sync controller and the store FIFO take the store FIFO depth and high-water mark, the checked-read margin, the limit of three unconfirmed epochs, the stagger depth, the epoch store limit, the checker's close margin, the fault cause codes and the region rule from the design's package. A change of one of these constants therefore moves their expected values with it. The top-level tests hold the specification's figures of their own. |
+| Mutant M95, CYCLES_HI latch | M95 latches CYCLES_HI on a write to CYCLES_LO instead of a read. The upper half of CYCLES changes only after 2^32 cycles, which no simulation reaches, and the counter cannot be written, so no test can see the fault (dv/mutants/open.txt). The register file's proof in `make formal` checks the latch, and with M95 planted its induction does not close, but the mutant flow runs no proofs. |
 | Interrupt lines in replay | Recorded lines stop at the trap's commit, so a handler that reads `mip` can see a different value in replay. |
 
 ## Sensor voter

@@ -117,7 +117,7 @@ of lines or of branches. Every excluded line is listed in
 matches a coverage point fails the target.
 
 The figures of the last run are given in the following table. That run
-merged all 336 top-level tests, which passed, and the 76 unit tests of the
+merged all 349 top-level tests, which passed, and the 76 unit tests of the
 sync controller and the store FIFO. The package files hold no counted line
 of their own.
 
@@ -128,7 +128,7 @@ of their own.
    =============================== ============ ============ ========
    bya_crc64.sv                    3/3          3/3          42
    bya_dcls.sv                     4/4          0/0          0
-   bya_recovery_regs.sv            214/214      34/34        0
+   bya_recovery_regs.sv            243/243      56/56        0
    bya_recovery_seq.sv             72/72        31/31        5
    bya_replay_log.sv               87/89        44/44        0
    bya_replay_log_record.sv        82/82        30/30        0
@@ -145,7 +145,7 @@ of their own.
    bya_store_fifo_read.sv          58/58        81/81        0
    bya_sync_ctrl.sv                186/186      225/225      0
    macro/fakeram_256x128.sv        6/6          4/4          0
-   Total                           1389/1391    967/968      55
+   Total                           1418/1420    989/990      55
    Total, per cent                 99.9 %       99.9 %
    =============================== ============ ============ ========
 
@@ -226,7 +226,7 @@ accepts a log high-water close while the largest count it allows has reached
 where the smallest count reaches 192. In ``log_spec_fill_d8`` and
 ``log_spec_fill_d32`` every high-water close came in the cycle the smallest
 count reached 192 (``make test``). The last run
-of ``make coverage`` hit 96 of the 99 points over 336 passing top-level
+of ``make coverage`` hit 96 of the 99 points over 349 passing top-level
 runs, with the three above waived.
 
 2.3 Failing tests
@@ -278,7 +278,7 @@ repeats the comparison on the logs of the last runs. The plusarg
 ``+DIGEST_TRACE`` prints every hashed record, so that two logs can be
 compared record by record.
 
-In the last run of ``make coverage`` the lines of all 336 top-level runs
+In the last run of ``make coverage`` the lines of all 349 top-level runs
 matched those of the test build.
 
 The memory model, the random interrupt source and the tests' own draws
@@ -588,11 +588,11 @@ mutants lint elab`` on a clean clone, for all three blocks. Make runs the
 parts of the goals side by side (each Verilator build, test list, proof and
 mutant row is a job of its own) and prints each part's output whole when it
 ends. The line was last run on this 8-core machine on 2026-12-21 with the
-three blocks and passed in 1,330 s (about 22 minutes) with 1,411 tests
-passed and none failed: 336 top-level, 37 and 39 unit and 21 core-model
-smoke tests of the checker, 61 voter tests at each of two sizes, 66
-controller tests at each of two sizes and 10 runs of the controller's unit
-benches and model self-test, on each simulator, and the coverage runs of the
-checker and the voter. Its ``make formal`` passed 17 of 17 tasks, and its
-``make mutants`` reported 77 rows killed, 8 proved equivalent, 3 open and 2
-waived over the three blocks' 90 rows.
+three blocks and passed in 722 s (about 12 minutes) with 1,439 tests and
+proofs passed and none failed: 349 top-level, 37 and 39 unit and 21
+core-model smoke tests of the checker, 61 voter tests at each of two sizes,
+66 controller tests at each of two sizes and 10 runs of the controller's
+unit benches and model self-test, on each simulator, and the 19 tasks of
+``make formal``. The coverage runs of the checker and the voter passed
+beside them. Its ``make mutants`` reported 83 rows killed, 9 proved
+equivalent, 4 open and 2 waived over the three blocks' 98 rows.

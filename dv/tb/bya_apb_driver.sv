@@ -42,16 +42,8 @@ package bya_apb_pkg;
     // Setup, access, and sampling in the middle of the cycle away from the edge
     task access (logic [11:0] addr, logic write, logic [31:0] wdata, logic [3:0] strobe,
                  output logic [31:0] rdata, output logic slverr);
-      @(posedge bus.clk_i);
-      bus.psel    <= 1'b1;
-      bus.penable <= 1'b0;
-      bus.pwrite  <= write;
-      bus.paddr   <= addr;
-      bus.pwdata  <= wdata;
-      bus.pstrb   <= strobe;
-      bus.pprot   <= 3'b000;
-      @(posedge bus.clk_i);
-      bus.penable <= 1'b1;
+      start('{addr: addr, write: write, wdata: wdata, strobe: strobe});
+      enter_access();
       forever begin
         @(negedge bus.clk_i);
         if (bus.pready) break;

@@ -11,10 +11,12 @@ MUTANT_WAIVERS := dv/mutants/waivers.txt
 MUTANT_OPEN    := dv/mutants/open.txt
 # The lockstep checker's units, then the sensor voter's and the current-loop
 # controller's
-MUTANT_UNITS   ?= stagger signature sync_ctrl store_fifo state_ckpt replay_log recovery \
-                  capture frame_seq vote drift regs \
-                  foc_capture foc_seq foc_pwm foc_cordic foc_step foc_regs
-MUTANT_MAX_WAIVED := 2
+MUTANT_CHECKER_UNITS := stagger signature sync_ctrl store_fifo state_ckpt replay_log recovery
+MUTANT_VOTER_UNITS   := capture frame_seq vote drift regs
+MUTANT_FOC_UNITS     := foc_capture foc_seq foc_pwm foc_cordic foc_step foc_regs
+MUTANT_UNITS         ?= $(MUTANT_CHECKER_UNITS) $(MUTANT_VOTER_UNITS) $(MUTANT_FOC_UNITS)
+# Waived rows allowed in each block's whole table
+MUTANT_MAX_WAIVED    := 2
 # A list of row ids narrows a run to those rows, for example MUTANT_IDS="M07 M21"
 MUTANT_IDS     ?=
 
@@ -63,12 +65,6 @@ mutants:
 	  $(MUTANT_TABLE)); \
 	[ -z "$(MUTANT_IDS)" ] || ids=$$(for id in $$ids; do case " $(MUTANT_IDS) " in *" $$id "*) echo $$id ;; esac; done); \
 	[ -n "$$ids" ] || { echo "mutants: no rows for units $(MUTANT_UNITS)"; exit 1; }; \
-	for file in $(MUTANT_WAIVERS) $(MUTANT_OPEN); do \
-	  for id in $$(awk '/^M[0-9]+[ \t]/ {print $$1}' $$file 2> /dev/null); do \
-	    case " $$(echo $$ids) " in *" $$id "*) echo "mutants: $$id not run, listed in $$file"; \
-	      ids=$$(for other in $$ids; do [ $$other = $$id ] || echo $$other; done) ;; esac; \
-	  done; \
-	done; \
 	benches=$$(for id in $$ids; do dv/mutants/run.sh $$id --bench --table $(MUTANT_TABLE); done | sort -u | grep -v -x none); \
 	export $(MUTANT_ENV); rc=0; pids=""; \
 	for bench in $$benches; do \
@@ -101,22 +97,36 @@ mutants-locate:
 mutants-report:
 	@$(MUTANT_VERDICT)
 
-MUTANT_VERDICT = awk -F'\t' -v units=" $(MUTANT_UNITS) " -v max=$(MUTANT_MAX_WAIVED) ' \
+MUTANT_VERDICT = awk -F'\t' -v units=" $(MUTANT_UNITS) " -v max=$(MUTANT_MAX_WAIVED) \
+	  -v checker=" $(MUTANT_CHECKER_UNITS) " -v voter=" $(MUTANT_VOTER_UNITS) " -v foc=" $(MUTANT_FOC_UNITS) " ' \
+	  function block(unit) { \
+	    if (index(checker, " " unit " ")) return "checker"; \
+	    if (index(voter, " " unit " ")) return "voter"; \
+	    if (index(foc, " " unit " ")) return "controller"; \
+	    return "other" } \
+	  function line(name, c, n) { \
+	    printf "mutants: %s%d rows, %d killed, %d equivalent, %d survived, %d open, %d waived, %d timeout, %d other\n", \
+	      name, n, c[name "killed"], c[name "equivalent"], c[name "survived"], c[name "open"], c[name "waived"], \
+	      c[name "timeout"], n - c[name "killed"] - c[name "equivalent"] - c[name "survived"] - c[name "open"] - \
+	      c[name "waived"] - c[name "timeout"] } \
 	  FILENAME != table && NF && $$0 !~ /^\#/ { \
 	    split($$0, f, /[ \t]+/); reason = $$0; sub(/^[^ \t]+[ \t]+/, "", reason); \
 	    if (reason == $$0 || reason == "") { print "mutants: entry without a reason: " $$0; bad = 1 } \
 	    if (FILENAME == open) opened[f[1]] = 1; else waived[f[1]] = 1; next } \
 	  FILENAME == table && /^M[0-9]+\t/ && index(units, " " $$2 " ") { \
-	    result = $$9; \
-	    if (result == "survived" && ($$1 in waived)) { result = "waived"; nwaived++ } \
+	    result = $$9; name = block($$2); \
+	    if (($$1 in waived || $$1 in opened) && (result == "killed" || result == "equivalent")) { \
+	      print "mutants: " $$1 " is " result " but still listed as a survivor"; bad = 1 } \
+	    if (result == "survived" && ($$1 in waived)) { result = "waived"; nwaived[name]++ } \
 	    if (result == "survived" && ($$1 in opened)) { result = "open"; print "mutants: " $$1 " survived, open (known issue)" } \
-	    count[result]++; rows++; \
+	    count[result]++; count[name ": " result]++; rows++; brows[name]++; \
 	    if (result != "killed" && result != "waived" && result != "equivalent" && result != "open") { print "mutants: " $$1 " " $$2 " " $$4 ":" $$5 " " (result == "" ? "not run" : result); bad = 1 } } \
 	  END { \
-	    printf "mutants: %d killed, %d equivalent, %d survived, %d open, %d waived, %d timeout, %d other\n", \
-	      count["killed"], count["equivalent"], count["survived"], count["open"], count["waived"], count["timeout"], \
-	      rows - count["killed"] - count["equivalent"] - count["survived"] - count["open"] - count["waived"] - count["timeout"]; \
-	    if (nwaived > max) { print "mutants: more than " max " waived"; bad = 1 } \
+	    split("checker voter controller other", order, " "); \
+	    for (k = 1; k <= 4; k++) { name = order[k]; if (!(name in brows)) continue; \
+	      line(name ": ", count, brows[name]); \
+	      if (nwaived[name] > max) { print "mutants: " name " has more than " max " waived"; bad = 1 } } \
+	    line("", count, rows); \
 	    if (rows == 0) { print "mutants: no rows left to judge"; bad = 1 } \
 	    exit bad }' table=$(MUTANT_TABLE) open=$(MUTANT_OPEN) $(wildcard $(MUTANT_WAIVERS) $(MUTANT_OPEN)) $(MUTANT_TABLE)
 

@@ -78,7 +78,7 @@ fi
 # A counterexample from reset shows a difference only where the output
 # compare failed; a failed invariant of the harness decides nothing
 if grep -q 'DONE (FAIL' "$dir/sby.log"; then
-  failed=$(grep -E 'summary: +failed assertion .* step [0-9]+$' "$dir/sby.log" |
+  failed=$(grep -E 'summary: +failed assertion .* at [^ ]+:' "$dir/sby.log" |
     sed -E 's/.* at ([^:]*):.*/\1/' | sort -u)
   if [ "$failed" = bya_miter.sv ]; then
     echo "$id not equivalent (${top}, miter, ${seconds} s), counterexample in $dir/equiv"

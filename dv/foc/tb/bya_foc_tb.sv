@@ -857,6 +857,7 @@ module bya_foc_tb;
   `include "bya_foc_tests_review.svh"
   `include "bya_foc_tests_measure.svh"
   `include "bya_foc_tests_random.svh"
+  `include "bya_foc_tests_stale.svh"
 
   function automatic int total_errors();
     return tb_errors + sb_errors + apb_driver.error_count + ops.errors + u_port_checker.errors;

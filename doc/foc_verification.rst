@@ -50,7 +50,7 @@ does not finish.
 1.2 Tests
 ---------
 
-``make test`` runs the list of 66 tests at three and at four axes on both
+``make test`` runs the list of 69 tests at three and at four axes on both
 simulators. The following table groups them.
 
 .. table:: Test groups
@@ -68,7 +68,9 @@ simulators. The following table groups them.
                           ``trip_software``, ``trip_clear_cause_gone``,
                           ``trip_clear_cause_present``
    Mode changes           ``events_in_one_cycle``, ``disable_enable_mid_step``,
-                          ``reenable_stale_step``, ``update_lock``
+                          ``reenable_stale_step``, ``update_lock``,
+                          ``restart_within_flight``, ``trip_clear_within_flight``,
+                          ``timebase_write_within_flight``
    Configuration range    ``period_256``, ``period_65535``, ``dead_time_0``,
                           ``dead_time_1023``, ``trigger_count_0``, ``trigger_count_period``,
                           ``sample_window_bound``, ``sample_window_past_bound``

@@ -408,7 +408,7 @@ Results):
 
 | Check | Result | Make target |
 |---|---|---|
-| Controller test list at three and four axes, Verilator and simulator | 66 tests at each size, all passing on both | `make test` |
+| Controller test list at three and four axes, Verilator and simulator | 69 tests at each size, all passing on both | `make test` |
 | Reference model self-test, CORDIC and PWM unit benches | passing on both simulators | `make test` |
 | Mutants (30 deliberate one-line test bugs) | 26 killed, 1 proved equivalent (M65), 3 open (M69, M71, M85) | `make mutants` |
 

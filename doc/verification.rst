@@ -62,6 +62,9 @@ units, with what each one checks.
                                    restore gives the outcome of a fault during recovery
    ``regs_whole_word``             A write with a bit above its fields is refused with PSLVERR
                                    and changes nothing, for CTRL and every narrower register
+   ``regs_cycles_wrap``            CYCLES set by the testbench just below the carry into its
+                                   upper half: the CYCLES_HI latch across the carry, refused
+                                   writes to CYCLES_LO and CLR_COUNTERS
    ``reqpath_direction_*``         A store presented as a load by the primary or the checker is
                                    found at the sync point and rolled back, and its store never
                                    reaches AXI

@@ -360,6 +360,113 @@
     apb_expect(REG_CYCLES_HI, 32'h0, "CYCLES_HI after the clear");
   endtask
 
+`ifndef BYA_NETLIST
+  // ==========================================================================
+  // CYCLES across the carry into the upper half
+  // ==========================================================================
+  // The upper half first changes 2^32 cycles after reset, far beyond any
+  // simulation, so the counter is deposited just below the carry and counts
+  // on from there. The deposit is a non-blocking write between edges, because
+  // a release of a variable that a flop also writes fails in Verilator.
+  localparam logic [63:0] WRAP_DEPOSIT = 64'h0000_0000_FFFF_FF38;
+  localparam logic [63:0] WRAP_PAST    = 64'h0000_0001_0000_0008;
+
+  // Testbench cycle minus CYCLES since the last deposit
+  logic [63:0] wrap_base;
+
+  task wrap_deposit();
+    @(negedge clk);
+    u_dut.u_recovery.u_regs.cycles_q <= WRAP_DEPOSIT;
+  endtask
+
+  // First CYCLES_LO read after a deposit, which sets the base
+  task wrap_measure();
+    logic [31:0] low;
+    apb_read(REG_CYCLES_LO, low);
+    if (low < WRAP_DEPOSIT[31:0] || low > WRAP_DEPOSIT[31:0] + 32'd16) begin
+      tb_error($sformatf("CYCLES_LO 0x%08x after a deposit of 0x%08x", low, WRAP_DEPOSIT[31:0]));
+    end
+    wrap_base = apb_last_cycle - {32'h0, low};
+  endtask
+
+  // CYCLES in the access phase of the last read
+  function logic [63:0] wrap_count();
+    return apb_last_cycle - wrap_base;
+  endfunction
+
+  task wrap_read_low(string what);
+    logic [31:0] low;
+    logic [63:0] count;
+    apb_read(REG_CYCLES_LO, low);
+    count = wrap_count();
+    if (low != count[31:0]) begin
+      tb_error($sformatf("CYCLES_LO 0x%08x %s, expected 0x%08x", low, what, count[31:0]));
+    end
+  endtask
+
+  task wrap_read_pair(logic [31:0] want_high, string what);
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [63:0] count;
+    apb_read(REG_CYCLES_LO, low);
+    count = wrap_count();
+    apb_read(REG_CYCLES_HI, high);
+    if ({high, low} != count || high != want_high) begin
+      tb_error($sformatf("CYCLES 0x%08x_%08x %s, expected 0x%08x_%08x", high, low, what, want_high,
+                         count[31:0]));
+    end
+  endtask
+
+  task wrap_wait_past();
+    while (cycle - wrap_base < WRAP_PAST) @(posedge clk);
+  endtask
+
+  task test_regs_cycles_wrap();
+    logic [31:0] value;
+    longint clear_cycle;
+
+    // Pair before the carry
+    wrap_deposit();
+    wrap_measure();
+    wrap_read_pair(32'h0, "before the carry");
+
+    // CYCLES_LO before the carry, CYCLES_HI after it
+    wrap_read_low("before the carry");
+    wrap_wait_past();
+    apb_expect(REG_CYCLES_HI, 32'h0, "CYCLES_HI after the carry, latched before it");
+    apb_expect(REG_CYCLES_HI, 32'h0, "CYCLES_HI read again");
+
+    // Pair after the carry
+    wrap_read_pair(32'h1, "after the carry");
+    apb_expect(REG_CYCLES_HI, 32'h1, "CYCLES_HI read again after the carry");
+
+    // Refused writes leave the latch alone, first with it at 1 and the
+    // counter's upper half at 0, then the other way round
+    wrap_deposit();
+    apb_write(REG_CYCLES_LO, 32'h0, 1'b1);
+    apb_write(REG_CYCLES_LO, 32'hFFFF_FFFF, 1'b1);
+    apb_expect(REG_CYCLES_HI, 32'h1, "CYCLES_HI after refused writes to CYCLES_LO, latched after the carry");
+    wrap_measure();
+    wrap_wait_past();
+    apb_write(REG_CYCLES_LO, 32'h0, 1'b1);
+    apb_write(REG_CYCLES_HI, 32'h0, 1'b1);
+    apb_expect(REG_CYCLES_HI, 32'h0, "CYCLES_HI after refused writes, latched before the carry");
+    wrap_read_pair(32'h1, "after the carry and refused writes");
+
+    // CLR_COUNTERS clears the latch and the count
+    apb_write(REG_CTRL, CTRL_CLR_COUNTERS);
+    clear_cycle = longint'(apb_driver.last_cycle);
+    apb_expect(REG_CYCLES_HI, 32'h0, "CYCLES_HI after CLR_COUNTERS, latched at 1");
+    apb_read(REG_CYCLES_LO, value);
+    if (longint'(value) < longint'(apb_last_cycle) - clear_cycle - 1 ||
+        longint'(value) > longint'(apb_last_cycle) - clear_cycle + 1) begin
+      tb_error($sformatf("CYCLES_LO %0d read %0d cycles after CLR_COUNTERS", value,
+                         longint'(apb_last_cycle) - clear_cycle));
+    end
+    apb_expect(REG_CYCLES_HI, 32'h0, "CYCLES_HI after CLR_COUNTERS and a CYCLES_LO read");
+  endtask
+`endif
+
   // Confirmed epochs against an exact count: 639 ALU operations and the final
   // WFI make ten full epochs of 64 at one instruction per cycle.
   task test_regs_confirmed_epochs();
@@ -1887,6 +1994,9 @@
       "regs_access":              test_regs_access();
       "regs_pslverr":             test_regs_pslverr();
       "regs_cycles":              test_regs_cycles();
+`ifndef BYA_NETLIST
+      "regs_cycles_wrap":         test_regs_cycles_wrap();
+`endif
       "regs_confirmed_epochs":    test_regs_confirmed_epochs();
       "regs_counters_clear":      test_regs_counters_clear();
       "regs_clr_werr":            test_regs_clr_werr();

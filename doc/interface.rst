@@ -467,7 +467,9 @@ that such a read does not yet show is kept, and the counters from CYCLES_LO
 to ECC_CORRECTED count from zero after that cycle, so a count that a read
 would first show in the cycle after the access phase is lost. A read of CYCLES_LO latches
 CYCLES_HI, so a read of CYCLES_LO followed by CYCLES_HI gives one 64-bit
-value.
+value. CYCLES_HI returns the upper half latched by the last read of
+CYCLES_LO, or zero when no read of CYCLES_LO has come since reset or the last
+CLR_COUNTERS. A write to CYCLES_LO is refused and latches nothing.
 
 A region mask must be a contiguous run of ones from bit 31 and the base must
 have no bit set outside the mask. SPEC_MASK must in addition have bits [1:0]

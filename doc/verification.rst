@@ -100,9 +100,12 @@ following table gives them.
                                    register at its reset value
    =============================== ==============================================================
 
-The upper half of CYCLES stays zero in every test, because it needs 2^32
-cycles to change, so ``apb_cycles_latch`` finds a latch of the wrong word or
-a read that disturbs the count, but not a latch on the wrong transfer.
+The upper half of CYCLES needs 2^32 cycles to change, so every test but
+``regs_cycles_wrap`` sees it at zero. That test writes the counter just below
+the carry from the testbench, through its hierarchical name at a falling
+clock edge, and then checks the latch against the testbench's own cycle
+count, so it finds a latch on the wrong transfer. ``apb_cycles_latch`` finds
+a latch of the wrong word or a read that disturbs the count.
 
 2 Coverage
 ==========

@@ -212,25 +212,111 @@
   endtask
 
   // ==========================================================================
+  // Replay difference at the last logged entry
+  // ==========================================================================
+  // Replay must end at the skipped entry itself. A run that went on in replay
+  // would only stop at the program's closing WFI, so the count is read while
+  // the restored run is still well short of it.
+  task expect_replay_ended(int unsigned index);
+    logic [31:0] status;
+    logic [31:0] diffs;
+    while (restore_count == 0 || pri_restore.active) @(posedge clk);
+    while (pri_retired() < index) @(posedge clk);
+    apb_read(REG_STATUS, status);
+    apb_read(REG_REPLAY_DIFFS, diffs);
+    $display("tb: at instruction %0d STATUS 0x%08x, REPLAY_DIFFS %0d", pri_retired(), status, diffs);
+    if (status[STATUS_REPLAY]) tb_error("replay still active after the skipped entry");
+    if (!status[STATUS_REPLAY_DIFF] || diffs != 32'd1) begin
+      tb_error($sformatf("REPLAY_DIFFS %0d, STATUS 0x%08x after the skipped entry, expected 1",
+                         diffs, status));
+    end
+  endtask
+
+  // The primary's base register is upset at a RAM load, which reads a
+  // latched register in the window instead. That read is the only logged
+  // entry, and the restored run commits the RAM load at its index.
+  task test_replay_diff_last_entry_devread();
+    seq_op_t ops[$];
+    logic [31:0] cause;
+    logic [31:0] instr_idx;
+    logic [31:0] ram_addr;
+    logic [31:0] sensor;
+    longint fault_cycle;
+    localparam int unsigned LOAD_INDEX = 30;
+    ram_addr = DATA_BASE + 32'h500;
+    sensor   = LATCHED_BASE + 32'h500;
+    spec_setup(8, 64);
+    init_memory(ram_addr, 32'h0DA7_A500);
+    filler(ops, LOAD_INDEX);
+    ops.push_back(op_load(20, ram_addr));
+    ops.push_back(op_alu(10, 32'h1, 20));
+    filler(ops, 400);
+    u_seq_pri.corrupt_address(LOAD_INDEX, DATA_BASE ^ LATCHED_BASE);
+    start_program(ops, 1'b0);
+    expect_replay_ended(150);
+    wait_quiet(40_000);
+    check_end(1, 1'b1);
+    read_fault(cause, instr_idx, fault_cycle);
+    if (cause[3:0] != CAUSE_MISMATCH && cause[3:0] != CAUSE_DEVREQ) begin
+      tb_error($sformatf("fault cause %0d, expected a mismatch or a differing checker request",
+                         cause[3:0]));
+    end
+    if (instr_idx > LOAD_INDEX) begin
+      tb_error($sformatf("failed epoch starts at %0d, after the load at %0d", instr_idx, LOAD_INDEX));
+    end
+    expect_reads(sensor, 1, "latched register of the faulty run");
+    expect_register(20, 32'h0DA7_A500, "RAM word");
+    expect_replay_diffs(1);
+  endtask
+
+  // A transient sets mstatus.MIE in the primary only, so it takes the one
+  // logged interrupt. The restored core has it clear and commits the
+  // recorded instruction instead.
+  task test_replay_diff_last_entry_irq();
+    seq_op_t ops[$];
+    longint fault_cycle;
+    configure(8, 64);
+    alu_program(ops, 400);
+    u_seq_pri.corrupt_register(70, IMG_MSTATUS, 32'h0000_0008);
+    u_ref.strict_replay = 1'b0;
+    start_program(ops, 1'b0);
+    while (pri_retired() < 75) @(posedge clk);
+    raise_irq(3'b010);
+    expect_replay_ended(200);
+    wait_quiet(40_000);
+    check_end(1, 1'b1);
+    expect_fault(CAUSE_MISMATCH, fault_cycle);
+    if (u_ref.interrupts != 1) begin
+      tb_error($sformatf("%0d interrupt entries, expected the faulty run's only", u_ref.interrupts));
+    end
+    if (u_seq_pri.image_word(IMG_MSTATUS) != 32'h0 || u_seq_chk.image_word(IMG_MSTATUS) != 32'h0) begin
+      tb_error("mstatus differs from the fault-free run");
+    end
+    expect_replay_diffs(1);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run_test_closure(string name, output bit found);
     found = 1'b1;
     case (name)
-      "long_interval_d1":      test_long_interval(1);
-      "long_interval_d8":      test_long_interval(8);
-      "long_interval_d32":     test_long_interval(32);
-      "ckpt_upset_writeback":  test_ckpt_upset_writeback();
-      "rb_irq_external":       test_rb_irq_external();
-      "epoch_count_d8_i16":    test_epoch_count(8, 16);
-      "epoch_count_d1_i64":    test_epoch_count(1, 64);
-      "rb_mismatch_burst":     test_rb_mismatch_burst();
-      "rb_ecc_then_merge_w83": test_rb_ecc_then_merge(83);
-      "rb_ecc_then_merge_w40": test_rb_ecc_then_merge(40);
-      "log_high_water":        test_log_high_water();
-      "store_wait_close":      test_store_wait_close();
-      "log_spec_fill_d8":      test_log_spec_fill(8);
-      "log_spec_fill_d32":     test_log_spec_fill(32);
-      default:                 found = 1'b0;
+      "long_interval_d1":               test_long_interval(1);
+      "long_interval_d8":               test_long_interval(8);
+      "long_interval_d32":              test_long_interval(32);
+      "ckpt_upset_writeback":           test_ckpt_upset_writeback();
+      "rb_irq_external":                test_rb_irq_external();
+      "epoch_count_d8_i16":             test_epoch_count(8, 16);
+      "epoch_count_d1_i64":             test_epoch_count(1, 64);
+      "rb_mismatch_burst":              test_rb_mismatch_burst();
+      "rb_ecc_then_merge_w83":          test_rb_ecc_then_merge(83);
+      "rb_ecc_then_merge_w40":          test_rb_ecc_then_merge(40);
+      "log_high_water":                 test_log_high_water();
+      "store_wait_close":               test_store_wait_close();
+      "log_spec_fill_d8":               test_log_spec_fill(8);
+      "log_spec_fill_d32":              test_log_spec_fill(32);
+      "replay_diff_last_entry_devread": test_replay_diff_last_entry_devread();
+      "replay_diff_last_entry_irq":     test_replay_diff_last_entry_irq();
+      default:                          found = 1'b0;
     endcase
   endtask

@@ -167,13 +167,21 @@ in Mutants of the RTL.
    Result       Rows
    ============ ===============================================================
    Killed       26: M62 to M64, M66 to M68, M70, M72 to M84 and M86 to M91
-   Equivalent   1: M65, by a miter of the capture unit
-   Open         3: M69 and M71 (reset values in the step sequencer) and M85
-                (a reset value in the transform) that no output can show
+   Equivalent   4: M65, by a miter of the capture unit, M69 and M71, by a
+                miter of the step sequencer, and M85, by a miter of the
+                transform
    ============ ===============================================================
 
-The three open rows are listed as known issues until a miter of their unit
-proves them equivalent.
+M71 and M85 change only a reset value that no output can show. M69 was
+listed at first as a reset value too, but it changes the line that marks a
+step stale when its axis stops during the flight. The mutant then drops
+such a step only if the axis is not RUNNING in the commit cycle. The tests
+``restart_within_flight``, ``trip_clear_within_flight`` and
+``timebase_write_within_flight`` stop an axis during a flight in every way
+the specification allows, and none kills M69, because an axis runs again
+only after the next trigger, which comes after the commit cycle (sections
+5.1, 5.6 and 8.1 of the specification). The sequencer's miter proves this
+under those rules (Mutants of the RTL, section 4).
 
 4 Not yet run
 =============

@@ -62,6 +62,9 @@ units, with what each one checks.
                                    restore gives the outcome of a fault during recovery
    ``regs_whole_word``             A write with a bit above its fields is refused with PSLVERR
                                    and changes nothing, for CTRL and every narrower register
+   ``replay_diff_last_entry_*``    The last entry logged (a device read, an interrupt) is skipped
+                                   by the restored run: replay ends there, read while the run is
+                                   still short of its closing WFI (STATUS[7], REPLAY_DIFFS 1)
    ``regs_cycles_wrap``            CYCLES set by the testbench just below the carry into its
                                    upper half: the CYCLES_HI latch across the carry, refused
                                    writes to CYCLES_LO and CLR_COUNTERS
@@ -444,9 +447,10 @@ answered to the core.
 4 Mutants
 =========
 
-The mutant table holds 38 deliberate one-line test bugs across the seven
-units of the lockstep checker, 30 drawn at random and eight placed by hand
-in the register file's setup-phase selects, and 30 of the sensor voter, which its own verification results describe. ``make mutants`` applies each row to
+The mutant table holds 39 deliberate one-line test bugs across the seven
+units of the lockstep checker, 31 drawn at random and eight placed by hand
+in the register file's setup-phase selects, and 30 of each companion block,
+which their own verification results describe. ``make mutants`` applies each row to
 a copy of the repository and runs the row's test on the simulator, or the
 whole top-level or unit list for a row without one. It first runs the
 baseline of every bench that the rows need, the benches side by side, and
@@ -457,8 +461,11 @@ that passes on the unchanged copy. A build error or a wall-clock time-out is
 never a kill.
 
 A survivor is closed by a new test, by a proof of equivalence, or by a
-waiver with its reason in ``dv/mutants/waivers.txt``, at most two. There are
-two proofs, and both run again on every ``make mutants``:
+waiver with its reason in ``dv/mutants/waivers.txt``, at most two in each
+block's table. Waived rows, and rows listed as open in
+``dv/mutants/open.txt``, run on every ``make mutants`` like the others, and
+the verdict prints the counts of each block. There are two proofs, and both
+run again on every ``make mutants``:
 
 * ``dv/mutants/equiv.sh`` reads the unit twice, makes asynchronous resets
   synchronous and runs Yosys's ``equiv_make``, ``equiv_simple`` and
@@ -504,12 +511,21 @@ lines gone. The lint clean-up rewrote the lines of M04 and M29 without
 changing their meaning, so both rows carry the rewritten text with the same
 fault. The split of the replay log moved M23 and M24 into
 ``bya_replay_log_replay.sv`` and ``bya_replay_log_record.sv``. M16's text
-stands twice in the store FIFO, and its row now names the copy in the clear
-branch, for which it was drawn. M22's line stood in the replay log's fault
-logic, which the replay differences replaced, so it left the table for
-``dv/mutants/removed.tsv``, and ``draw.sh --add 1 --units replay_log`` drew
-M31, a control line of the replay stage, in its place. The changes are
-listed in ``dv/mutants/README.rst``.
+stands twice in the store FIFO, and its row names the copy in the clear
+branch, for which it was drawn. M05's line was rewritten when each core's
+signature moved into a submodule, and its row carries the primary's restart
+condition with the same fault (see below).
+
+M22's line stood in the replay log's fault logic, which the replay
+differences replaced. The row left the table while it still survived, and
+``draw.sh --add 1 --units replay_log`` drew M31, a control line of the
+replay stage, in its place. The logic of M22's line was still in the
+design, as the replay stage's check for a head entry that the restored run
+has reached or passed without consuming it. M22 therefore came back as an
+extra row on that line with its own fault, the head's valid flag read from
+the second lookahead slot, and M31 stays. No other row left the table or
+had its fault rewritten. The changes are listed in Mutants of the RTL,
+section 5.
 
 The state of the checker's rows after the last ``make mutants``, in the CI
 line of section 5, is summarized in the following table.
@@ -519,34 +535,38 @@ line of section 5, is summarized in the following table.
    ===================== ===== =========================================================
    Result                Rows  Rows and closure
    ===================== ===== =========================================================
-   Killed                29    M02 to M05, M07 to M09, M12 to M18, M20, M21, M24,
-                                M26 to M31, M92 to M94, M97 to M99
-   Proved equivalent     6     M01 (structural passes, stagger line), M06 (miter over
+   Killed                31    M02 to M05, M07 to M09, M12 to M18, M20 to M22, M24,
+                                M26 to M31, M92 to M95, M97 to M99
+   Proved equivalent     7     M01 (structural passes, stagger line), M06 (miter over
                                 the signature unit with the recovery sequencer), M10
                                 and M11 (miter over the sync controller driven by the
-                                recovery sequencer), M23 (miter over the replay stage),
-                                M96 (miter over the register file under the APB4
-                                requester rules)
-   Waived                2     M19, M25, with their reasons in ``waivers.txt``
-   Open                  1     M95, with its reason in ``open.txt``
+                                recovery sequencer), M19 (miter over the restore unit
+                                with a recovery sequencer for each copy), M23 (miter
+                                over the replay stage), M96 (miter over the register
+                                file under the APB4 requester rules)
+   Waived                1     M25, with its reason in ``waivers.txt``
    ===================== ===== =========================================================
 
 M92 to M99 are placed in the register file's setup-phase selects (Mutants of
 the RTL, section 5). M96 loads the select flops in every cycle, not only in
 the setup phase, so it differs only for a requester that starts an access
 phase without its setup phase or changes the transfer between the two,
-which section 6 of the specification rules out; its miter assumes those
-rules. M95 latches CYCLES_HI on a write to CYCLES_LO instead of a read. No
-test can see it, because the upper half of CYCLES changes only after 2^32
-cycles, and the register file's proof, whose induction does not close with
-the fault planted, is not part of the mutant flow.
+which section 6 of the specification rules out. Its miter assumes those
+rules. M95 latches CYCLES_HI on a write to CYCLES_LO instead of a read. The
+upper half of CYCLES changes only after 2^32 cycles, so
+``regs_cycles_wrap`` writes the counter just below the carry from the
+testbench and kills it (section 1).
 
-M31 is killed by ``replay_diff_middle``. M24, which the first round could not count, is now killed by
-``rb_irq_external`` through the reference model. M23's waiver was replaced
-by its proof. M19 is waived because its proof needs the whole checkpoint
-unit with its image. M25 stays waived, because its difference lies in the
-first cycle after reset and only the cores' reset state (interrupts
-disabled) hides it.
+M31 is killed by ``replay_diff_middle``. M24, which the first round could
+not count, is killed by ``rb_irq_external`` through the reference model.
+M22 is killed by ``replay_diff_last_entry_devread``, in which the skipped
+entry is the last one logged, so no second entry stands behind it. M23's
+waiver was replaced by its proof. M19 was waived on the argument that no
+restore start reaches the restore unit while it is busy. Its miter now
+proves that with the real recovery sequencer in front of each copy and no
+assumption. M25 stays waived, because its difference lies in the first
+cycle after reset and only the cores' reset state (interrupts disabled)
+hides it, which a proof of the replay log alone cannot show.
 
 The miter proofs take 8 to 20 s each. M06 is equivalent because a
 mismatch seen while hold-confirm is low occurs only in the cycle of that

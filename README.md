@@ -86,7 +86,7 @@ current-loop controller of the pitch motors (see
 | `make test`      | Unit and top-level tests and the core models' smoke tests on Verilator (random start state) and on the simulator (from X), the voter's tests at 4 and 8 groups, and the controller's tests at 3 and 4 axes with its unit benches; `SEEDS=N` adds campaign seeds and random seeds of both companion blocks |
 | `make coverage`  | Line and branch coverage of each block's RTL (90 % each), the test plans' cover points, and the port digests of the coverage build against the test build |
 | `make formal`    | SymbiYosys proofs at small sizes, all unbounded, and their cover points |
-| `make mutants`   | The deliberate one-line RTL faults of dv/mutants/mutants.tsv against their tests, 38 rows for the checker and 30 for each companion block |
+| `make mutants`   | The deliberate one-line RTL faults of dv/mutants/mutants.tsv against their tests, 39 rows for the checker and 30 for each companion block, every row run, with the counts of each block |
 | `make lint-foc`, `make test-foc` (likewise `-voter`) | One block's lint or tests alone |
 | `make model`     | Murphi models of the epoch protocol and the load path (outside CI) |
 | `make synth`     | Synthesis of the whole block at 575 MHz on ASAP7 (outside CI) |
@@ -184,14 +184,14 @@ Verification figures (details in Biya-DCLS Verification Results):
 | Store FIFO forwarding equals in-order memory | proved (unbounded, 2-induction) | `make formal` |
 | Replay log consumed exactly once, differences recovered | proved (unbounded, 3-induction; device reads, interrupt lines tied to zero) | `make formal` |
 | Register file against any APB4 requester: shadow writes, CTRL actions, PSLVERR, PREADY, CYCLES_HI latch, read data | proved (unbounded, 6-induction) | `make formal` |
-| Mutants (38 deliberate one-line test bugs) | 29 killed, 6 proved equivalent (M01, M06, M10, M11, M23, M96), 2 waived (M19, M25), 1 open (M95, known issues) | `make mutants` |
+| Mutants (39 deliberate one-line test bugs) | 31 killed, 7 proved equivalent (M01, M06, M10, M11, M19, M23, M96), 1 waived (M25, its difference lies in the first cycle after reset, where the cores' reset state hides it) | `make mutants` |
 | Epoch protocol model | 10,066,543 states, no violation; 19 switched-off rules each give their counterexample | `make model` |
 
 ## Known issues
 
 This is release 1.0. Every feature of the specification is built, every
-test of the lists passes (`make test`), the mutant table is closed but for
-one row (M95, below), every proof of `make formal` is unbounded, and no
+test of the lists passes (`make test`), every survivor of the mutant table
+is proved equivalent but one waived row (M25), every proof of `make formal` is unbounded, and no
 data corruption or hang is known. The items below are limits of the verification or of the stated
 behaviour, each with its reason.
 
@@ -208,7 +208,7 @@ behaviour, each with its reason.
 | One device read outstanding | The replay log keeps one pending device read in flops, which relies on at most one data request outstanding (rule 4 of the lockstep port). Checked by assertion. |
 | CI line on two cores | The line has been run on the 8-core machine only. On a 2-core machine make runs two parts at a time, and the CPU time of the parts suggests well over an hour; it has not been measured against the 120-minute limit. |
 | Limits in the unit benches | The unit benches of the sync controller and the store FIFO take the store FIFO depth and high-water mark, the checked-read margin, the limit of three unconfirmed epochs, the stagger depth, the epoch store limit, the checker's close margin, the fault cause codes and the region rule from the design's package. A change of one of these constants therefore moves their expected values with it. The top-level tests hold the specification's figures of their own. |
-| Mutant M95, CYCLES_HI latch | M95 latches CYCLES_HI on a write to CYCLES_LO instead of a read. The upper half of CYCLES changes only after 2^32 cycles, which no simulation reaches, and the counter cannot be written, so no test can see the fault (dv/mutants/open.txt). The register file's proof in `make formal` checks the latch, and with M95 planted its induction does not close, but the mutant flow runs no proofs. |
+| Replay differences read at the end | `rb_replay_irq_untaken`, `replay_diff_first`, `replay_diff_middle` and `replay_diff_last` read REPLAY_DIFFS and STATUS only after the program's closing WFI, whose commit during a replay that went on too long is itself a difference, so a replay that ends late passes them. The two `replay_diff_last_entry_*` tests read both while the restored run is still short of that WFI. No such test skips a logged WFI wake, because the reference model's check of the checker's stagger would need relaxing around the fault. |
 | Interrupt lines in replay | Recorded lines stop at the trap's commit, so a handler that reads `mip` can see a different value in replay. |
 
 ## Sensor voter
@@ -410,7 +410,7 @@ Results):
 |---|---|---|
 | Controller test list at three and four axes, Verilator and simulator | 69 tests at each size, all passing on both | `make test` |
 | Reference model self-test, CORDIC and PWM unit benches | passing on both simulators | `make test` |
-| Mutants (30 deliberate one-line test bugs) | 26 killed, 1 proved equivalent (M65), 3 open (M69, M71, M85) | `make mutants` |
+| Mutants (30 deliberate one-line test bugs) | 26 killed, 4 proved equivalent (M65, M69, M71, M85) | `make mutants` |
 
 ### Known issues
 
@@ -422,8 +422,7 @@ are open, each with its reason.
 |---|---|
 | Synthesis by ideal clocks | `make synth BLOCK=foc` meets the clock by the layout estimate (+4 ps) and after layout (+93.16 ps WC setup), but misses it by 88.9 ps by ideal clocks before repair. The worst paths are the PI's gain products (17 x 16 bits), the CORDIC iterations, whose direction bit fans out to every add and subtract of the stage, and the CORDIC's gain correction and the modulator's scaling multiply. They are to be split in the RTL. |
 | Coverage and proofs | The controller's line and branch coverage, cover points, port digests and SymbiYosys proofs have not been run. |
-| Open mutant rows | M69, M71 and M85 change only a reset value that no output can show (dv/mutants/open.txt). No miter of their units has been written to prove them equivalent. |
-| Axes ready together | At most one sample arrives per cycle, so no two axes become ready in one cycle. The lowest-first choice of the issue and the stale flag of a step whose axis ran again cannot be reached from the ports, so no test exercises them. |
+| Axes ready together | At most one sample arrives per cycle, so no two axes become ready in one cycle. The lowest-first choice of the issue and the stale flag of a step whose axis ran again cannot be reached from the ports, so no test exercises them. The miter that proves M69 equivalent shows the second: an axis stopped during a flight runs again only after the next trigger, which comes after the commit cycle. |
 | Sizes simulated | The tests run at three and four axes. One and two axes are checked by lint only. |
 | Settling limit | The step tests accept up to 30 PWM periods to settle. The specification states no settling target. |
 | Register decode in the access phase | The controller's register file decodes the address and checks the written value in the access phase, so every write strobe, the fault clear and the start pulse carry that decode from `apb_penable_i`, through the start pulse onto the 1,152 shadow bits of the axes. These paths are not among the misses of the row on synthesis by ideal clocks. To be moved into the setup phase, as in the lockstep checker's register file. |

@@ -535,8 +535,8 @@ line of section 5, is summarized in the following table.
    ===================== ===== =========================================================
    Result                Rows  Rows and closure
    ===================== ===== =========================================================
-   Killed                31    M02 to M05, M07 to M09, M12 to M18, M20 to M22, M24,
-                                M26 to M31, M92 to M95, M97 to M99
+   Killed                32    M02 to M05, M07 to M09, M12 to M18, M20 to M22, M24,
+                                M25, M26 to M31, M92 to M95, M97 to M99
    Proved equivalent     7     M01 (structural passes, stagger line), M06 (miter over
                                 the signature unit with the recovery sequencer), M10
                                 and M11 (miter over the sync controller driven by the
@@ -544,7 +544,6 @@ line of section 5, is summarized in the following table.
                                 with a recovery sequencer for each copy), M23 (miter
                                 over the replay stage), M96 (miter over the register
                                 file under the APB4 requester rules)
-   Waived                1     M25, with its reason in ``waivers.txt``
    ===================== ===== =========================================================
 
 M92 to M99 are placed in the register file's setup-phase selects (Mutants of
@@ -564,9 +563,13 @@ entry is the last one logged, so no second entry stands behind it. M23's
 waiver was replaced by its proof. M19 was waived on the argument that no
 restore start reaches the restore unit while it is busy. Its miter now
 proves that with the real recovery sequencer in front of each copy and no
-assumption. M25 stays waived, because its difference lies in the first
-cycle after reset and only the cores' reset state (interrupts disabled)
-hides it, which a proof of the replay log alone cannot show.
+assumption. M25 was waived, because its difference lies in the first
+cycle after reset, where the cores' reset state (interrupts disabled) hides
+it from the ports. Once waived rows ran in ``make mutants`` against the
+whole top-level list, ``reg_reset`` killed it through the replay log's bound
+checker, whose ``a_level_flags`` ties the interrupt mask to the log's level
+in every cycle after reset. Its row now runs that test, and no row of the
+checker is waived.
 
 The miter proofs take 8 to 20 s each. M06 is equivalent because a
 mismatch seen while hold-confirm is low occurs only in the cycle of that

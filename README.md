@@ -184,14 +184,14 @@ Verification figures (details in Biya-DCLS Verification Results):
 | Store FIFO forwarding equals in-order memory | proved (unbounded, 2-induction) | `make formal` |
 | Replay log consumed exactly once, differences recovered | proved (unbounded, 3-induction; device reads, interrupt lines tied to zero) | `make formal` |
 | Register file against any APB4 requester: shadow writes, CTRL actions, PSLVERR, PREADY, CYCLES_HI latch, read data | proved (unbounded, 6-induction) | `make formal` |
-| Mutants (39 deliberate one-line test bugs) | 31 killed, 7 proved equivalent (M01, M06, M10, M11, M19, M23, M96), 1 waived (M25, its difference lies in the first cycle after reset, where the cores' reset state hides it) | `make mutants` |
+| Mutants (39 deliberate one-line test bugs) | 32 killed, 7 proved equivalent (M01, M06, M10, M11, M19, M23, M96), none waived or open | `make mutants` |
 | Epoch protocol model | 10,066,543 states, no violation; 19 switched-off rules each give their counterexample | `make model` |
 
 ## Known issues
 
 This is release 1.0. Every feature of the specification is built, every
-test of the lists passes (`make test`), every survivor of the mutant table
-is proved equivalent but one waived row (M25), every proof of `make formal` is unbounded, and no
+test of the lists passes (`make test`), every row of the mutant table is
+killed or proved equivalent, every proof of `make formal` is unbounded, and no
 data corruption or hang is known. The items below are limits of the verification or of the stated
 behaviour, each with its reason.
 

@@ -126,7 +126,7 @@ of lines or of branches. Every excluded line is listed in
 matches a coverage point fails the target.
 
 The figures of the last run are given in the following table. That run
-merged all 349 top-level tests, which passed, and the 76 unit tests of the
+merged all 352 top-level tests, which passed, and the 76 unit tests of the
 sync controller and the store FIFO. The package files hold no counted line
 of their own.
 
@@ -235,7 +235,7 @@ accepts a log high-water close while the largest count it allows has reached
 where the smallest count reaches 192. In ``log_spec_fill_d8`` and
 ``log_spec_fill_d32`` every high-water close came in the cycle the smallest
 count reached 192 (``make test``). The last run
-of ``make coverage`` hit 96 of the 99 points over 349 passing top-level
+of ``make coverage`` hit 96 of the 99 points over 352 passing top-level
 runs, with the three above waived.
 
 2.3 Failing tests
@@ -287,7 +287,7 @@ repeats the comparison on the logs of the last runs. The plusarg
 ``+DIGEST_TRACE`` prints every hashed record, so that two logs can be
 compared record by record.
 
-In the last run of ``make coverage`` the lines of all 349 top-level runs
+In the last run of ``make coverage`` the lines of all 352 top-level runs
 matched those of the test build.
 
 The memory model, the random interrupt source and the tests' own draws
@@ -617,11 +617,12 @@ mutants lint elab`` on a clean clone, for all three blocks. Make runs the
 parts of the goals side by side (each Verilator build, test list, proof and
 mutant row is a job of its own) and prints each part's output whole when it
 ends. The line was last run on this 8-core machine on 2026-12-21 with the
-three blocks and passed in 722 s (about 12 minutes) with 1,439 tests and
-proofs passed and none failed: 349 top-level, 37 and 39 unit and 21
+three blocks and passed in 1,253 s (about 21 minutes) with 1,457 tests and
+proofs passed and none failed: 352 top-level, 37 and 39 unit and 21
 core-model smoke tests of the checker, 61 voter tests at each of two sizes,
-66 controller tests at each of two sizes and 10 runs of the controller's
+69 controller tests at each of two sizes and 10 runs of the controller's
 unit benches and model self-test, on each simulator, and the 19 tasks of
 ``make formal``. The coverage runs of the checker and the voter passed
-beside them. Its ``make mutants`` reported 83 rows killed, 9 proved
-equivalent, 4 open and 2 waived over the three blocks' 98 rows.
+beside them. Its ``make mutants`` ran all 99 rows of the three blocks and
+reported 86 killed and 13 proved equivalent, none survived, open or waived
+(checker 32 and 7, voter 28 and 2, controller 26 and 4).

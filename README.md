@@ -107,9 +107,9 @@ make -k -j "$(nproc)" --output-sync=target formal test coverage mutants lint ela
 The goals are split into parts (a Verilator build, a test list, a proof, a
 mutant row) that make runs side by side on every core, and each part's
 output is printed whole when it ends. The CI line (`bash .ci/run` on a clean
-clone) with all three blocks last passed on 2026-12-21 in 722 s (about 12
-minutes) on the 8-core machine, with 1,439 tests and proofs passed and none
-failed.
+clone) with all three blocks last passed on 2026-12-21 in 1,253 s (about 21
+minutes) on the 8-core machine, with 1,457 tests and proofs passed and none
+failed, and every one of the 99 mutant rows killed or proved equivalent.
 
 The tools behind each step and their versions are listed in the tools/
 folder (Tools of the flow, sections 1 and 2). The layout is made unit by
@@ -175,10 +175,10 @@ Verification figures (details in Biya-DCLS Verification Results):
 
 | Check | Result | Make target |
 |---|---|---|
-| Test lists, Verilator and simulator | 349 top-level, 76 unit and 21 core-model smoke tests, all passing on both | `make test` |
+| Test lists, Verilator and simulator | 352 top-level, 76 unit and 21 core-model smoke tests, all passing on both | `make test` |
 | Line and branch coverage of the checker's RTL | 99.9 % lines (1418/1420), 99.9 % branches (989/990), 55 points waived with reasons, against 90 % | `make coverage` |
-| Cover points of the test plan | 96 of 99 hit over 349 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
-| Port digests, coverage build against test build | 349 of 349 top-level runs identical | `make coverage` |
+| Cover points of the test plan | 96 of 99 hit over 352 passing top-level runs; 3 waived as out of reach (known issues) | `make coverage` |
+| Port digests, coverage build against test build | 352 of 352 top-level runs identical | `make coverage` |
 | Stagger line exact delay, D = 1, 2, 3 | proved (unbounded) | `make formal` |
 | Store FIFO write order, no unconfirmed store on AXI, none lost or duplicated | proved (unbounded, 2-induction) | `make formal` |
 | Store FIFO forwarding equals in-order memory | proved (unbounded, 2-induction) | `make formal` |
